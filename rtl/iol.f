@@ -1,0 +1,12 @@
+rtl/iol_pkg.sv
+rtl/iol_level_pkg.sv
+rtl/iol_reset_sync.sv
+rtl/iol_delay.sv
+rtl/iol_regs.sv
+rtl/iol_ingress.sv
+rtl/iol_sched.sv
+rtl/iol_axis.sv
+rtl/iol_point.sv
+rtl/iol_fold.sv
+rtl/iol_post.sv
+rtl/iol_top.sv

@@ -1,0 +1,232 @@
+// Iola-SDM soft demapper
+
+module iol_top
+  import iol_pkg::*;
+#(
+    parameter iol_cfg_t Cfg = IolDefaultCfg
+) (
+    input logic clk,
+    input logic rst_ni,
+
+    // Symbols in
+    input  logic                             s_axis_sym_tvalid,
+    output logic                             s_axis_sym_tready,
+    input  logic [Cfg.Lanes*LaneWidth-1:0]   s_axis_sym_tdata,
+    input  logic [Cfg.Lanes*LaneWidth/8-1:0] s_axis_sym_tkeep,
+    input  logic                             s_axis_sym_tlast,
+    input  logic [ProfileIndexWidth-1:0]     s_axis_sym_tuser,
+
+    // Priors in
+    input  logic                          s_axis_prior_tvalid,
+    output logic                          s_axis_prior_tready,
+    input  logic [PriorBeatBytes*8-1:0]   s_axis_prior_tdata,
+    input  logic [PriorBeatBytes-1:0]     s_axis_prior_tkeep,
+    input  logic                          s_axis_prior_tlast,
+
+    // LLRs out
+    output logic                                m_axis_llr_tvalid,
+    input  logic                                m_axis_llr_tready,
+    output logic [SlotLlrs*Cfg.LlrWidth-1:0]    m_axis_llr_tdata,
+    output logic [SlotLlrs*Cfg.LlrWidth/8-1:0]  m_axis_llr_tkeep,
+    output logic                                m_axis_llr_tlast,
+    output logic [ProfileIndexWidth-1:0]        m_axis_llr_tuser,
+
+    // APB4
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [ApbAddrWidth-1:0] paddr,
+    input  logic [ApbDataWidth-1:0] pwdata,
+    input  logic [3:0]              pstrb,
+    input  logic [2:0]              pprot,
+    output logic                    pready,
+    output logic [ApbDataWidth-1:0] prdata,
+    output logic                    pslverr,
+
+    // Interrupt
+    output logic irq
+);
+
+  localparam int unsigned Slices = slice_count(Cfg);
+  localparam int unsigned Points = point_count(Cfg);
+
+  typedef iol_group_t group_t;
+  typedef iol_tag_t tag_t;
+  typedef iol_slot_t slot_t;
+  typedef iol_fold_t fold_t;
+  typedef iol_point_t point_t;
+
+  logic rst_sync_n;
+
+  iol_profile_t [NumProfiles-1:0] profiles;
+  logic bank_active;
+  logic swap_pending;
+  logic swap_match;
+  logic [ProfileIndexWidth-1:0] swap_profile;
+  logic swap_apply;
+  logic frame_bind;
+  logic frame_bind_bank;
+  iol_event_t ingress_event;
+
+  logic group_valid;
+  logic group_ready;
+  group_t group;
+
+  slot_t slot;
+  tag_t metric_tag;
+  point_t [Points-1:0] table_entry;
+  logic [Slices-1:0][MetricWidth-1:0] slice_metric;
+  logic [Points-1:0][MetricWidth-1:0] point_metric;
+
+  fold_t fold;
+  logic [1:0] credit_return;
+  iol_stat_t post_stat;
+
+  // Reset release
+  iol_reset_sync u_reset_sync (
+      .clk_i (clk),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  iol_regs #(
+      .Cfg    (Cfg),
+      .tag_t  (tag_t),
+      .point_t(point_t)
+  ) u_regs (
+      .clk_i            (clk),
+      .rst_ni           (rst_sync_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pprot_i          (pprot),
+      .pready_o         (pready),
+      .prdata_o         (prdata),
+      .pslverr_o        (pslverr),
+      .profiles_o       (profiles),
+      .bank_active_o    (bank_active),
+      .swap_pending_o   (swap_pending),
+      .swap_match_o     (swap_match),
+      .swap_profile_o   (swap_profile),
+      .swap_apply_i     (swap_apply),
+      .frame_bind_i     (frame_bind),
+      .frame_bind_bank_i(frame_bind_bank),
+      .table_tag_i      (slot.tag),
+      .table_entry_o    (table_entry),
+      .event_i          (ingress_event),
+      .stat_i           (post_stat),
+      .irq_o            (irq)
+  );
+
+  iol_ingress #(
+      .Cfg    (Cfg),
+      .group_t(group_t)
+  ) u_ingress (
+      .clk_i            (clk),
+      .rst_ni           (rst_sync_n),
+      .s_sym_tvalid_i   (s_axis_sym_tvalid),
+      .s_sym_tready_o   (s_axis_sym_tready),
+      .s_sym_tdata_i    (s_axis_sym_tdata),
+      .s_sym_tkeep_i    (s_axis_sym_tkeep),
+      .s_sym_tlast_i    (s_axis_sym_tlast),
+      .s_sym_tuser_i    (s_axis_sym_tuser),
+      .s_prior_tvalid_i (s_axis_prior_tvalid),
+      .s_prior_tready_o (s_axis_prior_tready),
+      .s_prior_tdata_i  (s_axis_prior_tdata),
+      .s_prior_tkeep_i  (s_axis_prior_tkeep),
+      .s_prior_tlast_i  (s_axis_prior_tlast),
+      .profiles_i       (profiles),
+      .bank_active_i    (bank_active),
+      .swap_pending_i   (swap_pending),
+      .swap_match_i     (swap_match),
+      .swap_profile_i   (swap_profile),
+      .swap_apply_o     (swap_apply),
+      .frame_bind_o     (frame_bind),
+      .frame_bind_bank_o(frame_bind_bank),
+      .group_valid_o    (group_valid),
+      .group_ready_i    (group_ready),
+      .group_o          (group),
+      .event_o          (ingress_event)
+  );
+
+  iol_sched #(
+      .Cfg    (Cfg),
+      .group_t(group_t),
+      .slot_t (slot_t)
+  ) u_sched (
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .group_valid_i  (group_valid),
+      .group_ready_o  (group_ready),
+      .group_i        (group),
+      .slot_o         (slot),
+      .credit_return_i(credit_return)
+  );
+
+  iol_axis #(
+      .Cfg   (Cfg),
+      .slot_t(slot_t)
+  ) u_axis (
+      .clk_i   (clk),
+      .rst_ni  (rst_sync_n),
+      .slot_i  (slot),
+      .metric_o(slice_metric)
+  );
+
+  iol_point #(
+      .Cfg    (Cfg),
+      .slot_t (slot_t),
+      .point_t(point_t)
+  ) u_point (
+      .clk_i   (clk),
+      .rst_ni  (rst_sync_n),
+      .slot_i  (slot),
+      .entry_i (table_entry),
+      .metric_o(point_metric)
+  );
+
+  // Tag alongside the metric units
+  iol_delay #(
+      .data_t(tag_t),
+      .Depth (MetricLatency)
+  ) u_tag_delay (
+      .clk_i (clk),
+      .rst_ni(rst_sync_n),
+      .data_i(slot.tag),
+      .data_o(metric_tag)
+  );
+
+  iol_fold #(
+      .Cfg   (Cfg),
+      .tag_t (tag_t),
+      .fold_t(fold_t)
+  ) u_fold (
+      .clk_i         (clk),
+      .rst_ni        (rst_sync_n),
+      .tag_i         (metric_tag),
+      .slice_metric_i(slice_metric),
+      .point_metric_i(point_metric),
+      .fold_o        (fold)
+  );
+
+  iol_post #(
+      .Cfg   (Cfg),
+      .fold_t(fold_t)
+  ) u_post (
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .fold_i         (fold),
+      .m_llr_tvalid_o (m_axis_llr_tvalid),
+      .m_llr_tready_i (m_axis_llr_tready),
+      .m_llr_tdata_o  (m_axis_llr_tdata),
+      .m_llr_tkeep_o  (m_axis_llr_tkeep),
+      .m_llr_tlast_o  (m_axis_llr_tlast),
+      .m_llr_tuser_o  (m_axis_llr_tuser),
+      .credit_return_o(credit_return),
+      .stat_o         (post_stat)
+  );
+
+endmodule
