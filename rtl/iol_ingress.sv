@@ -33,6 +33,8 @@ module iol_ingress
     output logic                               swap_apply_o,
     output logic                               frame_bind_o,
     output logic                               frame_bind_bank_o,
+    output logic                               frame_drop_o,
+    output logic                               frame_drop_bank_o,
 
     // Groups to the scheduler
     output logic                               group_valid_o,

@@ -44,6 +44,14 @@ package iol_pkg;
   localparam int unsigned MetricFrac = 6;
   localparam int unsigned MetricWidth = MetricInt + MetricFrac;
 
+  // max* correction segments, in metric LSBs; a shift of 0 drops that term
+  localparam int unsigned MaxStarSegments = 8;
+  localparam int unsigned MaxStarEnd = 256;
+  localparam int unsigned MaxStarBreak[MaxStarSegments] = '{0, 32, 64, 96, 128, 160, 192, 224};
+  localparam int unsigned MaxStarValue[MaxStarSegments] = '{44, 30, 20, 13, 8, 5, 3, 2};
+  localparam int unsigned MaxStarShiftA[MaxStarSegments] = '{2, 2, 2, 3, 4, 4, 5, 5};
+  localparam int unsigned MaxStarShiftB[MaxStarSegments] = '{3, 4, 5, 0, 0, 0, 0, 0};
+
   // Pipeline
   localparam int unsigned MaxStarLatency = 2;
   localparam int unsigned MetricLatency = 6;

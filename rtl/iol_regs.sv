@@ -32,6 +32,8 @@ module iol_regs
     input  logic                           swap_apply_i,
     input  logic                           frame_bind_i,
     input  logic                           frame_bind_bank_i,
+    input  logic                           frame_drop_i,
+    input  logic                           frame_drop_bank_i,
 
     // Table read port, entries one cycle after the issue slot
     input  tag_t               table_tag_i,

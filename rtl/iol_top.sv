@@ -66,6 +66,8 @@ module iol_top
   logic swap_apply;
   logic frame_bind;
   logic frame_bind_bank;
+  logic frame_drop;
+  logic frame_drop_bank;
   iol_event_t ingress_event;
 
   logic group_valid;
@@ -114,6 +116,8 @@ module iol_top
       .swap_apply_i     (swap_apply),
       .frame_bind_i     (frame_bind),
       .frame_bind_bank_i(frame_bind_bank),
+      .frame_drop_i     (frame_drop),
+      .frame_drop_bank_i(frame_drop_bank),
       .table_tag_i      (slot.tag),
       .table_entry_o    (table_entry),
       .event_i          (ingress_event),
@@ -146,6 +150,8 @@ module iol_top
       .swap_apply_o     (swap_apply),
       .frame_bind_o     (frame_bind),
       .frame_bind_bank_o(frame_bind_bank),
+      .frame_drop_o     (frame_drop),
+      .frame_drop_bank_o(frame_drop_bank),
       .group_valid_o    (group_valid),
       .group_ready_i    (group_ready),
       .group_o          (group),
