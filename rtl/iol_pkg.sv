@@ -41,16 +41,16 @@ package iol_pkg;
   localparam int unsigned BracketWidth = 30;
   localparam int unsigned BracketFrac = 22;
   localparam int unsigned MetricInt = 24;
-  localparam int unsigned MetricFrac = 6;
+  localparam int unsigned MetricFrac = 5;
   localparam int unsigned MetricWidth = MetricInt + MetricFrac;
 
   // max* correction segments, in metric LSBs; a shift of 0 drops that term
   localparam int unsigned MaxStarSegments = 8;
-  localparam int unsigned MaxStarEnd = 256;
-  localparam int unsigned MaxStarBreak[MaxStarSegments] = '{0, 32, 64, 96, 128, 160, 192, 224};
-  localparam int unsigned MaxStarValue[MaxStarSegments] = '{44, 30, 20, 13, 8, 5, 3, 2};
-  localparam int unsigned MaxStarShiftA[MaxStarSegments] = '{2, 2, 2, 3, 4, 4, 5, 5};
-  localparam int unsigned MaxStarShiftB[MaxStarSegments] = '{3, 4, 5, 0, 0, 0, 0, 0};
+  localparam int unsigned MaxStarEnd = 123;
+  localparam int unsigned MaxStarBreak[MaxStarSegments] = '{0, 9, 15, 21, 27, 47, 78, 94};
+  localparam int unsigned MaxStarValue[MaxStarSegments] = '{22, 18, 15, 13, 11, 6, 2, 1};
+  localparam int unsigned MaxStarShiftA[MaxStarSegments] = '{1, 1, 2, 2, 2, 3, 0, 0};
+  localparam int unsigned MaxStarShiftB[MaxStarSegments] = '{0, 0, 0, 0, 0, 0, 0, 0};
 
   // Pipeline
   localparam int unsigned MaxStarLatency = 2;
@@ -189,6 +189,9 @@ package iol_pkg;
   } iol_event_t;
 
   // Derived sizes
+  // The sizing functions take whole structs and read only some fields, so
+  // unused-bit warnings are switched off around them.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned min_u(int unsigned a, int unsigned b);
     return (a < b) ? a : b;
   endfunction
@@ -256,5 +259,7 @@ package iol_pkg;
     if (!profile.table_mode || order_log2 <= units_log2) return 0;
     return order_log2 - units_log2;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
