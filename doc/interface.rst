@@ -176,7 +176,8 @@ taken in lane order, and any pattern of valid lanes is accepted.
 A frame is the run of beats up to and including the beat with ``tlast``.
 Its profile index is ``tuser`` of its first beat, whether or not that beat
 holds a symbol. ``tuser`` of later beats is ignored. A beat with no valid
-lane and no ``tlast`` has no effect. A beat with no valid lane and with
+lane and no ``tlast`` adds nothing to the frame, although as a frame's
+first beat it still sets the profile index. A beat with no valid lane and with
 ``tlast`` ends the frame, so the frame's last LLR beat still carries
 ``tlast``. A frame with no symbol at all produces no output and sets
 EMPTY_FRAME.
@@ -193,8 +194,10 @@ Frames whose profile has ITERATIVE set consume priors. Each such symbol
 frame, including an empty one, takes exactly one prior frame, in order.
 Frames without ITERATIVE take none. A prior frame holds N*m prior codes for
 N symbols of m bits, in the order of the LLRs (symbol by symbol, bit 0
-first), packed 32 per beat from byte 0 up. The valid priors of a beat are
-the bytes with ``tkeep`` set, which must be contiguous from byte 0. Every
+first), packed 32 per beat from byte 0 up. The priors of a beat are the
+bytes from byte 0 up to the first byte whose ``tkeep`` bit is clear, and
+bytes after such a gap are ignored, so a source must keep the valid bytes
+of a beat contiguous from byte 0. Every
 prior frame begins on a new beat. A code of -128 is taken as -127. The
 prior LLR is La_k = code * 2^s_in, with s_in from the profile.
 
@@ -212,7 +215,7 @@ prior LLR is La_k = code * 2^s_in, with s_in from the profile.
    * - ``tlast`` arrives before the frame's last prior
      - the missing priors read as zero, PRIOR_SHORT is set, and the symbols of the frame do not wait for priors
    * - An empty iterative symbol frame
-     - consumes one prior frame, normally an empty beat with ``tlast``
+     - consumes one prior frame, whose last prior is taken to precede its first beat, so an empty beat with ``tlast`` is a normal end and any prior sets PRIOR_LONG
 
 Symbols of an iterative frame wait for their priors, so a late prior
 stream stalls the symbol stream and never changes a result.
@@ -411,8 +414,9 @@ SWAP
      - PROFILE
      - profile index for MATCH
 
-A write with REQUEST set while a swap is pending gets ``pslverr``. A write
-with REQUEST clear has no effect and no error.
+MATCH and PROFILE read back as last written. A write with REQUEST set
+while a swap is pending gets ``pslverr`` and changes nothing. A write with
+REQUEST clear only updates MATCH and PROFILE.
 
 BANK
 ~~~~
@@ -464,7 +468,8 @@ STATUS and IRQ_ENABLE
      - ORDER_ERROR
      - the post unit sees a slot out of order (never in normal operation)
 
-Writing 1 clears a STATUS bit. ``irq`` is high while any STATUS bit is set
+Writing 1 clears a STATUS bit. A write of any value to a counter clears
+it. ``irq`` is high while any STATUS bit is set
 together with its IRQ_ENABLE bit.
 
 PROFILE[n]
