@@ -1,0 +1,34 @@
+# Full accuracy and GMI measurements, run apart from CI
+
+import pytest
+
+from tb import sim
+
+ACCURACY_CASES = [
+    "accuracy_qpsk",
+    "accuracy_16qam",
+    "accuracy_64qam",
+    "accuracy_256qam",
+    "accuracy_1024qam",
+    "accuracy_4096qam",
+    "accuracy_8psk",
+    "accuracy_16psk",
+    "accuracy_64apsk",
+]
+
+
+@pytest.fixture(scope="session")
+def runner():
+    return sim.build_top()
+
+
+@pytest.mark.parametrize("name", ACCURACY_CASES)
+def test_full_targets(runner, name):
+    sim.run_top(
+        runner,
+        "top_accuracy",
+        name,
+        seed=7,
+        extra_env={"IOL_TARGETS": "full"},
+        name=f"full.{name}",
+    )
