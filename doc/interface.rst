@@ -218,7 +218,10 @@ prior LLR is La_k = code * 2^s_in, with s_in from the profile.
      - consumes one prior frame, whose last prior is taken to precede its first beat, so an empty beat with ``tlast`` is a normal end and any prior sets PRIOR_LONG
 
 Symbols of an iterative frame wait for their priors, so a late prior
-stream stalls the symbol stream and never changes a result.
+stream stalls the symbol stream and never changes a result. The prior
+stream's skid buffer takes up to two beats ahead of need, whatever the
+frames in progress, and holds them until an iterative frame consumes
+them.
 
 LLR stream
 ----------
@@ -469,7 +472,9 @@ STATUS and IRQ_ENABLE
      - the post unit sees a slot out of order (never in normal operation)
 
 Writing 1 clears a STATUS bit. A write of any value to a counter clears
-it. ``irq`` is high while any STATUS bit is set
+it. LLR_COUNT and FRAME_COUNT count ``m_axis_llr`` handshakes one cycle
+after they happen, and SAT_COUNT counts saturated LLRs one cycle after the
+post unit forms them, which is before they reach the output FIFO. ``irq`` is high while any STATUS bit is set
 together with its IRQ_ENABLE bit.
 
 PROFILE[n]
