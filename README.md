@@ -1,0 +1,68 @@
+# Iola-SDM
+
+Iola-SDM is an exact log-MAP soft demapper in synthesizable SystemVerilog.
+It takes up to four equalized symbols (z, w) per cycle on AXI4-Stream,
+optional prior LLRs on a second stream, and returns 32 posterior or
+extrinsic LLRs per beat. It serves square QAM from QPSK to 4096-QAM on
+per-axis level slices and loaded constellations of up to 256 points on
+point units, with one clock near 533 MHz on ASAP7.
+
+```
+s_axis_sym ---+                        +--> iol_axis  (128 level slices) --+
+              +--> iol_ingress --> iol_sched                               +--> iol_fold --> iol_post --> m_axis_llr
+s_axis_prior -+        ^              |  +--> iol_point (64 point units) --+                    |
+                       |              |            ^ table read port                           |
+apb <------------> iol_regs <---------+------------+               credits <-------------------+
+```
+
+The specification is in `doc/`: `interface.rst` (ports, streams, registers,
+reset), `numerics.rst` (fixed-point formats, the max* table and the error
+study), `architecture.rst` (units, pipeline, latency, credits) and
+`design_review.rst`. Software uses `sw/iol_regs.h`.
+
+## Features
+
+- Square QAM, 4 to 4096 points, at min(Lanes, 64/sqrt(M)) symbols per cycle.
+- Loaded tables of 2 to 256 points in two banks, 64/M symbols per cycle
+  capped at four, and two or four passes for 128 and 256 points.
+- Priors per bit with a programmable LSB weight, posterior or extrinsic
+  output, max* with an interpolated 8-segment correction or max-log, output
+  LSB weight 1/8 to 2 with symmetric rounding and saturation.
+- Eight mode profiles, bank swapping at frame boundaries (optionally tied to
+  a profile index), sticky status with interrupt enables, and counters.
+- Build parameters in one struct: `Lanes` 1 to 4, `MaxQamLog2` 6 to 12,
+  `TableDepth` 16 to 256, `LlrWidth` 4 to 8.
+
+## Use
+
+| Command | What it does |
+| --- | --- |
+| `make setup` | installs the pinned Python packages |
+| `make ci` | the test command: lint, elab and test |
+| `make lint` | Verilator `-Wall` and slang on every build in the list |
+| `make elab` | Yosys reads the design and checks for latches, loops and undriven nets |
+| `make test` | model checks, the fold unit testbench and the top-level cocotb tests |
+| `make targets` | the full accuracy and GMI measurement on the RTL |
+| `make error-study` | the accuracy and GMI study on the bit-exact model |
+| `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
+| `make mutants` | planted one-line faults against their catching tests |
+
+The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, the
+OpenROAD flow scripts for ASAP7, Python 3.11 with cocotb 2.1.0,
+cocotbext-axi 0.1.28, cocotbext-apb 1.1.0 and NumPy. CI runs `bash .ci/run`,
+which installs the Python packages and runs `make ci`.
+
+## Measured results
+
+| Figure | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| Unsaturated LLRs within 1 LSB, every square order, 8-PSK, 16-PSK, 64-point table, 0 to 45 dB | at least 99.9% | 100% | `make targets` |
+| Worst LLR error | at most 2 LSB | 0.89 LSB | `make targets` |
+| Saturated LLRs with a wrong sign | none | none | `make targets` |
+| GMI loss, three Es/N0 points per order, 10,000 symbols each | at most 0.01 bit | 0.0055 bit (4096-QAM, 22.1 dB) | `make targets` |
+| Issue rate, 4,000-symbol frames, every mode, with and without priors | ceil(N/S)P cycles | one slot per cycle | `make test` |
+| Single-pass latency | at most 28 cycles | 24 cycles | `make test` |
+
+## Known issues
+
+- The synthesis timing result is listed below once measured.
