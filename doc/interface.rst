@@ -286,7 +286,8 @@ symbol and m the bits per symbol. At the default build:
 In general S = min(Lanes, Slices/(2 sqrt(M))) for square modes and
 S = min(Lanes, Points/M) for tables, with Slices = 2 min(Lanes sqrt(Mmax),
 64) and Points = min(Lanes min(TableDepth, 64), 64). A frame of N symbols
-is issued in ceil(N/S)*P consecutive cycles when its beats are full, its
+is issued in ceil(N/S)*P consecutive cycles when every beat but its last
+holds a multiple of S symbols (full beats at the default build), its
 priors are ready and the output is not backpressured, and frames of one
 mode follow each other with no idle cycle. After a multi-pass frame the
 next single-pass slot waits four cycles, so outputs stay in order.

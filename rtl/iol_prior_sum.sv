@@ -39,7 +39,11 @@ module iol_prior_sum
 
   request_t request;
   request_t upper;
+  // Builds with fewer leaves read only the low codes of the slot, so the
+  // unused-bit warning is switched off for this one signal.
+  // verilator lint_off UNUSEDSIGNAL
   logic [SlotLlrs-1:0][PriorWidth-1:0] upper_code;
+  // verilator lint_on UNUSEDSIGNAL
   logic [Levels-1:0] upper_hot;
   logic [Levels-1:0] lower_hot_q;
   sum_t upper_base;

@@ -235,4 +235,62 @@ module iol_top
       .stat_o         (post_stat)
   );
 
+`ifndef SYNTHESIS
+  logic [31:0] credits_out_q;
+  logic [SeqWidth-1:0] issue_seq_q;
+  logic [SeqWidth-1:0] result_seq_q;
+  logic slot_result;
+  logic [31:0] slot_credits;
+
+  assign slot_result = slot.tag.valid && slot.tag.pass_final;
+  assign slot_credits = (slot.tag.valid && slot.tag.pass == '0) ? 32'(slot.tag.credits) : 32'd0;
+
+  // Track credits held outside the scheduler and the expected order tags
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      credits_out_q <= '0;
+      issue_seq_q   <= '0;
+      result_seq_q  <= '0;
+    end else begin
+      credits_out_q <= credits_out_q + slot_credits - 32'(credit_return);
+      if (slot_result) issue_seq_q <= issue_seq_q + 1'b1;
+      if (fold.tag.valid) result_seq_q <= result_seq_q + 1'b1;
+    end
+  end
+
+  // Credit invariant, counting the slot in flight that took them this cycle
+  credit_invariant :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      32'(u_sched.credit_q) + credits_out_q + slot_credits == OutFifoDepth)
+  else $error("iol_top: scheduler credits %0d plus %0d held elsewhere differ from %0d",
+              u_sched.credit_q, credits_out_q, OutFifoDepth);
+
+  // Order tags at issue and at the fold output
+  issue_order :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      slot_result |-> slot.tag.seq == issue_seq_q)
+  else $error("iol_top: slot issued with tag %0d, expected %0d", slot.tag.seq, issue_seq_q);
+
+  result_order :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      fold.tag.valid |-> fold.tag.seq == result_seq_q)
+  else $error("iol_top: result with tag %0d, expected %0d", fold.tag.seq, result_seq_q);
+
+  // Output stream stable while stalled
+  llr_stable :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid
+      && $stable(m_axis_llr_tdata) && $stable(m_axis_llr_tkeep)
+      && $stable(m_axis_llr_tlast) && $stable(m_axis_llr_tuser));
+
+  // APB response only in an access phase
+  apb_response :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      pready && psel && penable |-> !$isunknown(pslverr));
+
+  apb_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      psel && penable && pslverr |-> pready);
+`endif
+
 endmodule
