@@ -598,6 +598,21 @@ module iol_post
   credits_within_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credits_held_q <= OutFifoDepth)
   else $error("iol_post: %0d credits held, more than the FIFO depth", credits_held_q);
+
+  // Cover points
+  c_fifo_two_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_push == 2'b11);
+
+  c_bypass_and_push :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) out_bypass && fifo_push[0]);
+
+  c_all_credits_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(u_fifo.level) + 32'(out_valid_q) == OutFifoDepth);
+
+  c_multi_pass_backpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fold_result && fold_i.tag.pass_log2 != '0 && m_llr_tvalid_o && !m_llr_tready_i);
 `endif
 
 endmodule

@@ -533,6 +533,41 @@ module iol_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (status_q & previous_set_q) == previous_set_q)
   else $error("status event lost");
+
+  // Cover points
+  c_table_write_at_bind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) table_write_start && frame_bind_i);
+
+  c_table_refused_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write && table_bank != active_q && busy[table_bank]);
+
+  c_table_refused_pending :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      table_write && table_bank != active_q && !busy[table_bank] && bank_pending);
+
+  c_swap_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      access && pwrite_i && select == SelSwap && pwdata_i[SwapFieldRequest] && bank_pending);
+
+  c_old_bank_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !swap_requested_q && busy[!active_q]);
+
+  c_profile_write_at_bind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      write_commit && select == SelProfile && frame_bind_i);
+
+  c_swap_request_at_bind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) swap_request && frame_bind_i);
+
+  c_status_set_and_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (status_set & status_clear) != '0);
+
+  c_counter_write_and_count :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (count_restart[CountLlr] && count_increment[CountLlr] != '0) ||
+      (count_restart[CountSaturated] && count_increment[CountSaturated] != '0) ||
+      (count_restart[CountFrame] && count_increment[CountFrame] != '0));
 `endif
 
 endmodule

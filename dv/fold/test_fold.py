@@ -27,6 +27,10 @@ BUILD_ARGS = [
     "-O3",
 ]
 
+# Line, branch and cover-property coverage when IOL_COVERAGE is set
+COVERAGE = os.environ.get("IOL_COVERAGE", "") not in ("", "0")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"] if COVERAGE else []
+
 # Each test case with its fixed seed
 CASES = {
     "heights": 11,
@@ -63,7 +67,7 @@ def build_dir():
         key = "rtl"
     else:
         key = "rtl-" + hashlib.sha1(str(base).encode()).hexdigest()[:10]
-    return REPO / "build" / "fold" / key
+    return REPO / "build" / ("coverage/fold" if COVERAGE else "fold") / key
 
 
 @pytest.fixture(scope="module")
@@ -82,7 +86,7 @@ def runner():
     simulator.build(
         sources=[cocotb_runner.VerilatorControlFile(control)] + sources,
         hdl_toplevel=TOP,
-        build_args=BUILD_ARGS + ["--build-jobs", str(jobs)],
+        build_args=BUILD_ARGS + COVERAGE_ARGS + ["--build-jobs", str(jobs)],
         build_dir=build_dir(),
         log_file=build_dir() / "build.log",
     )

@@ -10,6 +10,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamSink, AxiStreamSource
 
+from . import builds
 from .frames import Beat, random_pauses
 from .regs import Registers
 
@@ -33,9 +34,11 @@ class TopEnv:
         self.rng = random.Random(self.seed)
         self.log = logging.getLogger("cocotb.tb")
         self.log.setLevel(logging.INFO)
+        self.cfg = builds.current()
         self.lanes = len(dut.s_axis_sym_tkeep) // 8
         self.llr_width = len(dut.m_axis_llr_tdata) // 32
         self.max_cycles = max_cycles
+        self._check_widths()
 
         self.cycle = 0
         self.sym_beats = []
@@ -78,8 +81,25 @@ class TopEnv:
         cocotb.start_soon(self._count())
         cocotb.start_soon(self._monitor())
         self.log.info(
-            "env: seed %d, %d lanes, %d-bit LLRs", self.seed, self.lanes, self.llr_width
+            "env: seed %d, build %s, %d lanes, %d-bit LLRs",
+            self.seed,
+            builds.current_name(),
+            self.lanes,
+            self.llr_width,
         )
+
+    def _check_widths(self):
+        """The stream widths of the simulated top must be those of the build."""
+        dut = self.dut
+        cfg = self.cfg
+        widths = {
+            "s_axis_sym_tdata": (len(dut.s_axis_sym_tdata), 64 * cfg.lanes),
+            "s_axis_sym_tkeep": (len(dut.s_axis_sym_tkeep), 8 * cfg.lanes),
+            "m_axis_llr_tdata": (len(dut.m_axis_llr_tdata), 32 * cfg.llr_width),
+            "m_axis_llr_tkeep": (len(dut.m_axis_llr_tkeep), 4 * cfg.llr_width),
+        }
+        wrong = {name: pair for name, pair in widths.items() if pair[0] != pair[1]}
+        assert not wrong, f"port widths (got, build) differ from build {builds.current_name()}: {wrong}"
 
     # Cycle counter and port monitor
 

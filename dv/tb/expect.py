@@ -4,7 +4,6 @@ from dataclasses import dataclass
 
 from iol_model import regs as model_regs
 from iol_model import stream
-from iol_model.config import DEFAULT_CFG
 
 from .regs import SWAP_MATCH, sign_extend
 
@@ -50,11 +49,11 @@ class Expectation:
     is not seen, as the specification states).
     """
 
-    def __init__(self, env, start_cycle=0, cfg=DEFAULT_CFG):
+    def __init__(self, env, start_cycle=0, cfg=None):
         self.env = env
-        self.cfg = cfg
+        self.cfg = env.cfg if cfg is None else cfg
         self.start_cycle = start_cycle
-        self.model = stream.StreamModel(cfg)
+        self.model = stream.StreamModel(self.cfg)
         self.results = []
         self.frames = []
         self.truncated = False

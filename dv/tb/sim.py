@@ -1,15 +1,18 @@
-# Shared Verilator build of iol_top
+# Shared Verilator builds of iol_top
 
 import fcntl
 import hashlib
 import os
 import sys
+from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb_tools.runner as cocotb_runner
 
 REPO = Path(__file__).resolve().parents[2]
+TB = Path(__file__).resolve().parent
 TOP = "iol_top"
+DEFAULT_BUILD = "default"
 
 BUILD_ARGS = [
     "--assert",
@@ -26,7 +29,7 @@ BUILD_ARGS = [
 ]
 
 # Line, branch and cover-property coverage when IOL_COVERAGE is set
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--skip-identical"]
 
 
 def coverage():
@@ -56,7 +59,7 @@ def rtl_sources():
     return sources
 
 
-def build_dir():
+def build_dir(build=DEFAULT_BUILD):
     # Keep one build per RTL folder so that mutant copies never reuse the
     # objects of the shipped RTL.
     base = rtl_dir()
@@ -64,11 +67,16 @@ def build_dir():
         key = "rtl"
     else:
         key = "rtl-" + hashlib.sha1(str(base).encode()).hexdigest()[:10]
-    return REPO / "build" / ("top-coverage" if coverage() else "top") / key
+    folder = "top" if build == DEFAULT_BUILD else f"top-{build}"
+    if coverage():
+        folder += "-coverage"
+    return REPO / "build" / folder / key
 
 
-def run_root():
-    return REPO / "build" / ("coverage/top" if coverage() else "tests")
+def run_root(build=DEFAULT_BUILD):
+    if build == DEFAULT_BUILD:
+        return REPO / "build" / ("coverage/top" if coverage() else "tests")
+    return REPO / "build" / "builds" / ("coverage" if coverage() else "tests") / build
 
 
 def python_path():
@@ -81,50 +89,82 @@ def setup_path():
             sys.path.insert(0, entry)
 
 
-def build_top():
+@dataclass
+class Build:
+    """A finished Verilator build and the name of its configuration."""
+
+    name: str
+    toplevel: str
+    directory: Path
+    runner: object
+
+
+_BUILT = {}
+
+
+def build_top(build=DEFAULT_BUILD):
+    """Build iol_top, or the wrapper at a named build, once per process."""
     setup_path()
+    from tb import builds
+
+    builds.cfg_of(build)
+    key = (build, str(build_dir(build)))
+    if key in _BUILT:
+        if isinstance(_BUILT[key], Exception):
+            raise RuntimeError(f"Verilator build of {build} failed earlier in this run") from _BUILT[key]
+        return _BUILT[key]
     jobs = int(os.environ.get("IOL_BUILD_JOBS", "2"))
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
     runner = cocotb_runner.get_runner("verilator")
-    print(f"build: verilator {TOP} from {rtl_dir()} into {build_dir()}", flush=True)
-    log_file = build_dir() / "build.log"
-    build_dir().mkdir(parents=True, exist_ok=True)
+    toplevel = builds.toplevel(build)
+    directory = build_dir(build)
+    print(f"build: verilator {toplevel}, build {build}, from {rtl_dir()} into {directory}", flush=True)
+    log_file = directory / "build.log"
+    directory.mkdir(parents=True, exist_ok=True)
+    sources = [TB / "public.vlt"] + rtl_sources()
+    if build != DEFAULT_BUILD:
+        sources = [TB / "public_build.vlt"] + rtl_sources() + [TB / "iol_top_build.sv"]
     # Two pytest runs on one tree share the build, so they take turns
-    lock = open(build_dir().parent / f"{build_dir().name}.lock", "w")
+    lock = open(directory.parent / f"{directory.name}.lock", "w")
     fcntl.flock(lock, fcntl.LOCK_EX)
     try:
         runner.build(
-            sources=[Path(__file__).with_name("public.vlt")] + rtl_sources(),
-            hdl_toplevel=TOP,
+            sources=sources,
+            hdl_toplevel=toplevel,
+            parameters=builds.parameters(build),
             build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage() else []) + ["--build-jobs", str(jobs)],
-            build_dir=build_dir(),
+            build_dir=directory,
             log_file=log_file,
         )
     except RuntimeError as error:
         tail = log_file.read_text(errors="replace").splitlines()[-30:] if log_file.exists() else []
-        raise RuntimeError("Verilator build of iol_top failed:\n" + "\n".join(tail)) from error
+        failure = RuntimeError(f"Verilator build of {toplevel} ({build}) failed:\n" + "\n".join(tail))
+        _BUILT[key] = failure
+        raise failure from error
     finally:
         fcntl.flock(lock, fcntl.LOCK_UN)
         lock.close()
     print(f"build: done, log in {log_file}", flush=True)
-    return runner
+    result = Build(build, toplevel, directory, runner)
+    _BUILT[key] = result
+    return result
 
 
-def run_top(runner, module, testcase, seed, extra_env=None, name=None):
+def run_top(build, module, testcase, seed, extra_env=None, name=None):
     # Every run gets its own folder so that results and logs never collide.
     name = name or f"{module}.{testcase}"
-    test_dir = run_root() / name
-    env = {"IOL_SEED": str(seed)}
+    test_dir = run_root(build.name) / name
+    env = {"IOL_SEED": str(seed), "IOL_BUILD": build.name}
     env.update(extra_env or {})
-    print(f"run: {module}.{testcase} seed {seed}", flush=True)
-    runner.test(
-        hdl_toplevel=TOP,
+    print(f"run: {module}.{testcase} seed {seed}, build {build.name}", flush=True)
+    build.runner.test(
+        hdl_toplevel=build.toplevel,
         hdl_toplevel_lang="verilog",
         test_module=module,
         test_filter=rf"\.{testcase}$",
         seed=seed,
         plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
         extra_env=env,
-        build_dir=build_dir(),
+        build_dir=build.directory,
         test_dir=test_dir,
     )

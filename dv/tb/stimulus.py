@@ -3,7 +3,7 @@
 import numpy as np
 
 from iol_model import measure
-from iol_model.constellations import square_qam
+from iol_model.constellations import named, psk, square_qam
 
 Z_MIN = -(1 << 15)
 Z_MAX = (1 << 15) - 1
@@ -54,3 +54,21 @@ def mixed_symbols(rng, order, count):
 
 def as_arrays(symbols):
     return tuple(np.array(column, dtype=np.int64) for column in zip(*symbols))
+
+
+def full_bank(depth):
+    """A constellation that fills a table bank of depth points, and its name."""
+    names = {16: "16psk", 64: "64apsk", 128: "128apsk", 256: "256apsk"}
+    if depth in names:
+        return names[depth], named(names[depth])
+    return f"{depth}psk", psk(depth)
+
+
+def spread_symbols(rng, points, count):
+    """Channel symbols whose w is log-uniform over the whole input range.
+
+    The LLRs then reach every output magnitude, from below one LSB at
+    s_out = -3 to far beyond saturation at s_out = 1.
+    """
+    symbols = channel_symbols(rng, points, count)
+    return [(z_i, z_q, min(W_MAX, int(2.0 ** rng.uniform(0.0, 20.0)))) for z_i, z_q, _ in symbols]

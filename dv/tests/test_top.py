@@ -84,6 +84,11 @@ CASES = [
     # Counters, status and interrupt
     case("top_counters", "status_and_irq", 111),
     case("top_counters", "counters_clear_and_count", 112),
+    # Corners for the cover points
+    case("top_cover_corners", "output_stall_holds_every_credit", 121),
+    case("top_cover_corners", "status_clear_races_events", 122),
+    case("top_cover_corners", "swap_request_at_frame_start", 123),
+    case("top_cover_corners", "late_prior_tails", 124),
 ]
 
 

@@ -41,6 +41,11 @@ async def run_channel(env, index, profile, channel, table=None):
 async def accuracy_run(dut, profile, points, seed, table=None):
     """Accuracy from 0 to 45 dB and GMI at three points, for one mode at LSB 1/4."""
     env = TopEnv(dut)
+    assert env.llr_width == 8, "the accuracy and GMI targets are set for 8-bit LLRs"
+    if profile.table:
+        assert len(table) <= env.cfg.table_depth, f"{len(table)} points do not fit the build's table"
+    else:
+        assert profile.order <= env.cfg.max_qam_log2, f"order {profile.order} is above the build's MaxQamLog2"
     await env.start()
     full = full_run()
     accuracy_count = 10000 if full else 400

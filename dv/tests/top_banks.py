@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 
-from iol_model.config import Profile
+from iol_model.config import Profile, reset_profile
 from iol_model.constellations import named, quantize_table, table_points
 
 from tb import regs
@@ -158,7 +158,7 @@ async def table_refused_after_reset(dut):
     await program(env, 0, Profile(order=3, table=True))
     await env.reset()
     await env.regs.check(regs.BANK, 0, "BANK after reset")
-    await env.regs.check(regs.profile_address(0), Profile(order=12).word(), "PROFILE[0] after reset")
+    await env.regs.check(regs.profile_address(0), reset_profile(env.cfg).word(), "PROFILE[0] after reset")
     await env.regs.write(regs.profile_address(0), Profile(order=3, table=True).word(), error=True)
     await env.regs.write(regs.profile_address(1), Profile(order=1, table=True).word(), error=True)
     await swap_idle(env)

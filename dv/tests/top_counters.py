@@ -4,7 +4,7 @@ import cocotb
 
 from iol_model import stream
 
-from tb import regs
+from tb import builds, regs
 from tb.env import TopEnv
 from tb.flows import program, score, square
 from tb.frames import empty_sym_frame, prior_frame, sym_frame
@@ -16,14 +16,15 @@ STATUS_BITS = (regs.EMPTY_FRAME, regs.PRIOR_SHORT, regs.PRIOR_LONG, regs.LLR_SAT
 async def raise_events(env):
     """Traffic that sets EMPTY_FRAME, PRIOR_SHORT, PRIOR_LONG and LLR_SATURATED."""
     profile = square(4, iterative=True)
+    plain = builds.square_order(env.cfg, 8)
     await program(env, 1, profile)
-    await program(env, 2, square(8))
+    await program(env, 2, square(plain))
     symbols = [(30000, -30000, (1 << 20) - 1)] + mixed_symbols(env.rng, 4, 7)
     frames = [
         empty_sym_frame(env.rng, 2, env.lanes),
         sym_frame(env.rng, symbols, 1, env.lanes),
         sym_frame(env.rng, mixed_symbols(env.rng, 4, 6), 1, env.lanes),
-        sym_frame(env.rng, mixed_symbols(env.rng, 8, 9), 2, env.lanes),
+        sym_frame(env.rng, mixed_symbols(env.rng, plain, 9), 2, env.lanes),
     ]
     priors = [
         prior_frame(env.rng, [5] * (len(symbols) * 4), "short", 3),
@@ -75,15 +76,16 @@ async def counters_clear_and_count(dut):
     env.log.info("counters: cleared by writes")
 
     # Counts restart from zero and follow the model
-    frames = [sym_frame(env.rng, mixed_symbols(env.rng, 10, env.rng.randint(1, 20)), 3, env.lanes) for _ in range(6)]
-    await program(env, 3, square(10))
+    order = builds.square_order(env.cfg, 10)
+    frames = [sym_frame(env.rng, mixed_symbols(env.rng, order, env.rng.randint(1, 20)), 3, env.lanes) for _ in range(6)]
+    await program(env, 3, square(order))
     env.send(frames)
     await score(env)
 
     # A write to LLR_COUNT and FRAME_COUNT while beats leave: the counters
     # hold exactly the LLRs and frames sent from the cycle of the write on.
     start = len(env.llr_beats)
-    frames = [sym_frame(env.rng, mixed_symbols(env.rng, 10, env.rng.randint(5, 40)), 3, env.lanes) for _ in range(10)]
+    frames = [sym_frame(env.rng, mixed_symbols(env.rng, order, env.rng.randint(5, 40)), 3, env.lanes) for _ in range(10)]
     env.send(frames)
     while len(env.llr_beats) < start + 8:
         await env.clocks(1)

@@ -8,11 +8,23 @@ import numpy as np
 from iol_model import double
 from iol_model.constellations import square_qam
 
+from tb import builds
 from tb.env import TopEnv
 from tb.flows import compare_codes, model_codes, program, run_jobs, square
 from tb.stimulus import W_MAX, Z_MAX, Z_MIN, as_arrays, channel_symbols
 
-SQUARE_ORDERS = (2, 4, 6, 8, 10, 12)
+
+def square_orders(env):
+    return builds.square_orders(env.cfg)
+
+
+def example_shift(llr_width, values):
+    """The finest LSB from 1/4 up at which every value fits the code range."""
+    top = (1 << (llr_width - 1)) - 1
+    for shift_out in (-2, -1, 0, 1):
+        if max(abs(value) for value in values) / 2.0**shift_out <= top:
+            return shift_out
+    return 1
 
 
 @cocotb.test()
@@ -21,20 +33,22 @@ async def example_16qam(dut):
     env = TopEnv(dut)
     await env.start()
     env.backpressure(0.3, 0.0, 0.3)
-    profile = square(4)
+    document = [6.4962, -1.6772, -2.5340, -5.5463]
+    # Narrow LLR builds take the example at a coarser LSB, so that it does not saturate
+    shift_out = example_shift(env.llr_width, document)
+    profile = square(4, shift_out=shift_out)
     await program(env, 1, profile)
 
     symbol = (round(0.5 * 4096), round(-0.2 * 4096), 10 * 16)
     env.log.info("example: z = 0.5 - 0.2j, w = 10, codes %s", symbol)
     (codes,) = await run_jobs(env, [(1, profile, [symbol])])
-    document = [6.4962, -1.6772, -2.5340, -5.5463]
-    env.log.info("example: got %s, document %s at LSB 1/4", codes[0].tolist(), document)
+    env.log.info("example: got %s, document %s at LSB 2^%d", codes[0].tolist(), document, shift_out)
     for bit, value in enumerate(document):
-        scaled = value * 4
+        scaled = value / 2.0**shift_out
         assert abs(codes[0][bit] - scaled) <= 1, (
             f"bit {bit}: code {codes[0][bit]} is more than 1 LSB from {scaled:.3f}"
         )
-    compare_codes(env, codes, model_codes(profile, [symbol]), "example")
+    compare_codes(env, codes, model_codes(profile, [symbol], env.llr_width), "example")
 
 
 @cocotb.test()
@@ -50,7 +64,7 @@ async def qpsk_closed_form(dut):
         max_log = square(2, shift_out=shift_out, max_log=True)
         await program(env, 2, exact)
         await program(env, 3, max_log)
-        limit = 120 * 2.0**shift_out
+        limit = 120 * 2.0 ** (env.llr_width - 8) * 2.0**shift_out
         symbols = []
         while len(symbols) < count:
             z_i, z_q = env.rng.randint(-12000, 12000), env.rng.randint(-12000, 12000)
@@ -67,7 +81,7 @@ async def qpsk_closed_form(dut):
         env.log.info("qpsk: s_out %d, worst distance to the closed form %.3f LSB", shift_out, error.max())
         assert error.max() <= 1.0, f"s_out {shift_out}: {np.count_nonzero(error > 1)} LLRs beyond 1 LSB"
         assert np.array_equal(got_exact, got_max_log), f"s_out {shift_out}: max-log differs from max*"
-        compare_codes(env, got_exact, model_codes(exact, symbols), f"qpsk s_out {shift_out}")
+        compare_codes(env, got_exact, model_codes(exact, symbols, env.llr_width), f"qpsk s_out {shift_out}")
 
 
 @cocotb.test()
@@ -77,7 +91,7 @@ async def zero_reliability(dut):
     await env.start()
     env.backpressure(0.3, 0.0, 0.3)
     jobs = []
-    for index, order in enumerate(SQUARE_ORDERS):
+    for index, order in enumerate(square_orders(env)):
         profile = square(order, max_log=bool(index % 2), shift_out=env.rng.randint(-3, 1))
         await program(env, index, profile)
         symbols = [(env.rng.randint(Z_MIN, Z_MAX), env.rng.randint(Z_MIN, Z_MAX), 0) for _ in range(24)]
@@ -98,7 +112,7 @@ async def maximum_reliability(dut):
     env.backpressure(0.3, 0.0, 0.3)
     corners = [(z_i, z_q) for z_i in (Z_MIN, Z_MAX, 0, -12000) for z_q in (Z_MIN, Z_MAX, 1, 9000)]
     jobs = []
-    for index, order in enumerate(SQUARE_ORDERS):
+    for index, order in enumerate(square_orders(env)):
         profile = square(order, max_log=(order == 8))
         await program(env, index, profile)
         symbols = [(z_i, z_q, W_MAX) for z_i, z_q in corners]
@@ -106,7 +120,7 @@ async def maximum_reliability(dut):
         jobs.append((index, profile, symbols))
     results = await run_jobs(env, jobs)
     for (index, profile, symbols), codes in zip(jobs, results):
-        compare_codes(env, codes, model_codes(profile, symbols), f"maximum w order {profile.order}")
+        compare_codes(env, codes, model_codes(profile, symbols, env.llr_width), f"maximum w order {profile.order}")
         z_i, z_q, w = as_arrays(symbols)
         exact = double.demap(profile, z_i, z_q, w) / 2.0**profile.shift_out
         top = (1 << (env.llr_width - 1)) - 1
@@ -121,7 +135,7 @@ async def negate_in_phase(dut):
     await env.start()
     env.backpressure(0.3, 0.0, 0.3)
     jobs = []
-    for index, order in enumerate(SQUARE_ORDERS):
+    for index, order in enumerate(square_orders(env)):
         profile = square(order, max_log=(order == 6))
         await program(env, index, profile)
         base = channel_symbols(env.rng, square_qam(order), 20)
@@ -134,4 +148,4 @@ async def negate_in_phase(dut):
         assert np.array_equal(negated[:, 0], -plain[:, 0]), f"order {profile.order}: bit 0 not negated"
         assert np.array_equal(negated[:, 1:], plain[:, 1:]), f"order {profile.order}: other bits changed"
         env.log.info("negate: order %d holds over %d pairs", profile.order, len(plain))
-        compare_codes(env, codes, model_codes(profile, symbols), f"negate order {profile.order}")
+        compare_codes(env, codes, model_codes(profile, symbols, env.llr_width), f"negate order {profile.order}")

@@ -1,8 +1,10 @@
 # Frame boundaries, mode changes and empty frames
 
+from dataclasses import replace
+
 import cocotb
 
-from tb import regs
+from tb import builds, regs
 from tb.env import TopEnv
 from tb.flows import program, score, square
 from tb.frames import FULL_KEEP, Lane, SymBeat, SymFrame, empty_sym_frame, sym_frame
@@ -21,8 +23,13 @@ MODES = [
 ]
 
 
+def modes(cfg):
+    """MODES with orders above the build's largest square order lowered to it."""
+    return [replace(profile, order=builds.square_order(cfg, profile.order)) for profile in MODES]
+
+
 async def program_modes(env):
-    for index, profile in enumerate(MODES):
+    for index, profile in enumerate(modes(env.cfg)):
         await program(env, index, profile)
 
 
@@ -30,7 +37,7 @@ def mode_frames(env, count, sizes=(1, 24)):
     frames = []
     for _ in range(count):
         index = env.rng.randrange(len(MODES))
-        symbols = mixed_symbols(env.rng, MODES[index].order, env.rng.randint(*sizes))
+        symbols = mixed_symbols(env.rng, modes(env.cfg)[index].order, env.rng.randint(*sizes))
         frames.append(sym_frame(env.rng, symbols, index, env.lanes))
     return frames
 
@@ -65,7 +72,7 @@ async def empty_last_beats(dut):
         index = env.rng.randrange(len(MODES))
         lanes = env.rng.randint(1, env.lanes)
         count = lanes * env.rng.randint(1, 4) - env.rng.choice((0, 0, lanes - 1))
-        symbols = mixed_symbols(env.rng, MODES[index].order, max(1, count))
+        symbols = mixed_symbols(env.rng, modes(env.cfg)[index].order, max(1, count))
         frames.append(
             sym_frame(
                 env.rng,
@@ -84,11 +91,12 @@ async def empty_last_beats(dut):
 
 @cocotb.test()
 async def empty_tail_sequence(dut):
-    """4096-QAM: one symbol, an empty beat, an empty tlast beat, then the next frame."""
+    """The largest square order: one symbol, an empty beat, an empty tlast beat, then the next frame."""
     env = TopEnv(dut)
     await env.start()
     env.backpressure(sym=0.2, llr=0.3)
-    profile = square(12)
+    order = env.cfg.max_qam_log2
+    profile = square(order)
     await program(env, 0, profile)
     rng = env.rng
 
@@ -103,15 +111,15 @@ async def empty_tail_sequence(dut):
     beat_b = empty(5)
     beat_c = empty(6)
     beat_c.last = True
-    following = sym_frame(rng, mixed_symbols(rng, 12, 5), 0, env.lanes)
+    following = sym_frame(rng, mixed_symbols(rng, order, 5), 0, env.lanes)
     env.send([SymFrame([beat_a, beat_b, beat_c]), following])
     await score(env)
 
     frames, _ = llr_frames(env.llr_beats, env.llr_width)
     assert len(frames) == 2, f"{len(frames)} output frames, expected 2"
     assert len(frames[0]) == 1 and frames[0][0].last, "the one-symbol frame is not one beat with tlast"
-    assert frames[0][0].keep == keep_for(12, env.llr_width), f"tkeep 0x{frames[0][0].keep:x} for 12 LLRs"
-    env.log.info("empty tail: the one-symbol frame gave one 12-LLR beat with tlast")
+    assert frames[0][0].keep == keep_for(order, env.llr_width), f"tkeep 0x{frames[0][0].keep:x} for {order} LLRs"
+    env.log.info("empty tail: the one-symbol frame gave one %d-LLR beat with tlast", order)
 
 
 @cocotb.test()
@@ -155,7 +163,11 @@ async def profile_write_races(dut):
     env = TopEnv(dut)
     await env.start()
     env.backpressure(sym=0.3, llr=0.2)
-    choices = [square(order, max_log=bool(order % 4), shift_out=shift) for order in (2, 4, 6, 8) for shift in (-2, 0)]
+    choices = [
+        square(builds.square_order(env.cfg, order), max_log=bool(order % 4), shift_out=shift)
+        for order in (2, 4, 6, 8)
+        for shift in (-2, 0)
+    ]
     frames = []
     for _ in range(120):
         count = env.rng.randint(1, 6)

@@ -2,17 +2,16 @@
 
 import cocotb
 
-from iol_model.config import DEFAULT_CFG, Profile
+from iol_model.config import Profile
 from iol_model.constellations import named, psk, quantize_table, square_qam, table_points
 
+from tb import builds
 from tb.env import TopEnv
 from tb.flows import install_table, program, score, square
 from tb.frames import LLRS_PER_BEAT, prior_frame, sym_frame
 from tb.scoreboard import llr_frames
 from tb.stimulus import channel_symbols
 
-SQUARE_ORDERS = (2, 4, 6, 8, 10, 12)
-TABLE_ORDERS = (1, 2, 3, 4, 5, 6, 7, 8)
 LATENCY_LIMIT = 28
 RATE_SYMBOLS = 4000
 
@@ -24,20 +23,36 @@ def table_codes(order):
     return quantize_table(points)
 
 
-def beat_cycles(symbols, bits, per_slot, passes, offset=0):
-    """Issue cycle (from the frame's first) in which each output beat completes."""
+def symbol_slots(symbols, lanes, per_slot):
+    """Issue slot of each symbol of a frame sent in full beats.
+
+    A beat of n symbols takes ceil(n/S) slots of its own, because symbols of
+    two beats never share a slot.
+    """
+    slots = []
+    first = 0
+    for start in range(0, symbols, lanes):
+        count = min(lanes, symbols - start)
+        slots += [first + position // per_slot for position in range(count)]
+        first += -(-count // per_slot)
+    return slots, first
+
+
+def beat_cycles(symbols, bits, per_slot, passes, lanes, offset=0):
+    """Issue cycle of the slot that completes each output beat, and the frame's slot count."""
     count = symbols * bits
     beats = -(-count // LLRS_PER_BEAT)
+    slots, total = symbol_slots(symbols, lanes, per_slot)
     cycles = []
     for beat in range(beats):
-        group = (min(LLRS_PER_BEAT * (beat + 1), count) - 1) // (per_slot * bits)
-        cycles.append(offset + group * passes + passes - 1)
-    return cycles
+        slot = slots[(min(LLRS_PER_BEAT * (beat + 1), count) - 1) // bits]
+        cycles.append(offset + slot * passes + passes - 1)
+    return cycles, total
 
 
 async def measure_rate(env, index, profile, sizes, points, priors=False):
     """Send frames back to back without backpressure and compare the output span with the issue cycles."""
-    per_slot, passes = profile.slots(DEFAULT_CFG)
+    per_slot, passes = profile.slots(env.cfg)
     sym_frames = []
     prior_frames = []
     expected = []
@@ -48,8 +63,9 @@ async def measure_rate(env, index, profile, sizes, points, priors=False):
         if priors:
             codes = [env.rng.randint(-60, 60) for _ in range(size * profile.bits)]
             prior_frames.append(prior_frame(env.rng, codes))
-        expected += beat_cycles(size, profile.bits, per_slot, passes, offset)
-        offset += -(-size // per_slot) * passes
+        cycles, slots = beat_cycles(size, profile.bits, per_slot, passes, env.lanes, offset)
+        expected += cycles
+        offset += slots * passes
     start = len(env.llr_beats)
     env.send(sym_frames, prior_frames)
     await score(env, registers=False)
@@ -79,9 +95,9 @@ async def square_rates(dut):
     """Two back-to-back 4,000-symbol frames per square order issue once per cycle."""
     env = TopEnv(dut)
     await env.start()
-    for index, order in enumerate(SQUARE_ORDERS):
+    for index, order in enumerate(builds.square_orders(env.cfg)):
         await program(env, index, square(order))
-    for index, order in enumerate(SQUARE_ORDERS):
+    for index, order in enumerate(builds.square_orders(env.cfg)):
         await measure_rate(env, index, square(order), (RATE_SYMBOLS, RATE_SYMBOLS), square_qam(order))
 
 
@@ -90,7 +106,7 @@ async def square_rates_with_priors(dut):
     """The square rates hold with priors on every symbol."""
     env = TopEnv(dut)
     await env.start()
-    for index, order in enumerate(SQUARE_ORDERS):
+    for index, order in enumerate(builds.square_orders(env.cfg)):
         profile = square(order, iterative=True, extrinsic=bool(index % 2))
         await program(env, index, profile)
         await measure_rate(env, index, profile, (RATE_SYMBOLS,), square_qam(order), priors=True)
@@ -98,10 +114,10 @@ async def square_rates_with_priors(dut):
 
 @cocotb.test()
 async def table_rates(dut):
-    """Table rates 64/M capped at 4, one half for 128 points and one quarter for 256."""
+    """Table rates min(Lanes, Points/M), with two passes for 128 points and four for 256."""
     env = TopEnv(dut)
     await env.start()
-    for order in TABLE_ORDERS:
+    for order in builds.table_orders(env.cfg):
         codes = table_codes(order)
         await install_table(env, codes)
         profile = Profile(order=order, table=True, iterative=order in (4, 8))
@@ -130,10 +146,10 @@ async def single_pass_latency(dut):
     env = TopEnv(dut)
     await env.start()
     results = {}
-    for order in SQUARE_ORDERS:
+    for order in builds.square_orders(env.cfg):
         await program(env, 0, square(order))
         results[f"square {order}"] = await latency_of(env, 0, square(order), square_qam(order))
-    for order in (1, 2, 3, 4, 5, 6):
+    for order in builds.table_orders(env.cfg)[:6]:
         codes = table_codes(order)
         await install_table(env, codes)
         profile = Profile(order=order, table=True)

@@ -7,13 +7,17 @@ from iol_model import double
 from iol_model.config import Profile
 from iol_model.constellations import named, quantize_table, square_qam, table_points
 
-from tb import regs
+from tb import builds, regs
 from tb.env import TopEnv
 from tb.flows import install_table, program, score, split_output, square
 from tb.frames import empty_sym_frame, prior_frame, sym_frame
 from tb.stimulus import as_arrays, channel_symbols, mixed_symbols
 
 SQUARE_ORDERS = (2, 4, 6, 8, 10, 12)
+
+
+def square_orders(env):
+    return builds.square_orders(env.cfg)
 
 
 def random_priors(rng, count, saturated=0.1):
@@ -49,6 +53,7 @@ def iterative_frames(env, index, profile, count, sizes=(1, 30), tails=("normal",
 
 async def prior_traffic(dut, order):
     env = TopEnv(dut)
+    assert order <= env.cfg.max_qam_log2, f"order {order} is above the build's MaxQamLog2"
     await env.start()
     env.backpressure(sym=0.3, prior=0.3, llr=0.4)
     rng = env.rng
@@ -94,7 +99,7 @@ async def extrinsic_ignores_own_prior(dut):
     env = TopEnv(dut)
     await env.start()
     env.backpressure(sym=0.2, prior=0.2, llr=0.2)
-    cases = [(square(order, iterative=True, extrinsic=True, shift_in=1), None) for order in SQUARE_ORDERS]
+    cases = [(square(order, iterative=True, extrinsic=True, shift_in=1), None) for order in square_orders(env)]
     codes_16psk = quantize_table(named("16psk"))
     cases.append((Profile(order=4, table=True, iterative=True, extrinsic=True, shift_in=0), codes_16psk))
     for profile, table in cases:
@@ -138,7 +143,8 @@ async def opposing_saturated_priors(dut):
     env = TopEnv(dut)
     await env.start()
     env.backpressure(sym=0.2, prior=0.3, llr=0.3)
-    for index, order in enumerate((2, 4, 8, 12)):
+    orders = [order for order in (2, 4, 8, 12) if order <= env.cfg.max_qam_log2]
+    for index, order in enumerate(orders):
         profile = square(order, iterative=True, shift_in=1, shift_out=1)
         await program(env, index, profile)
         symbols = channel_symbols(env.rng, square_qam(order), 60)
@@ -172,7 +178,8 @@ async def zero_reliability_with_priors(dut):
     env = TopEnv(dut)
     await env.start()
     env.backpressure(sym=0.2, prior=0.2, llr=0.2)
-    for order in SQUARE_ORDERS:
+    top = builds.llr_limit(env.cfg)
+    for order in square_orders(env):
         shift = env.rng.randint(-3, 1)
         extrinsic = square(order, iterative=True, extrinsic=True, shift_in=shift, shift_out=shift)
         posterior = square(order, iterative=True, shift_in=shift, shift_out=shift)
@@ -190,7 +197,8 @@ async def zero_reliability_with_priors(dut):
             env, env.llr_beats[start:], [(0, extrinsic, symbols), (1, posterior, symbols)]
         )
         assert np.count_nonzero(got_e) == 0, f"order {order}: nonzero extrinsic LLRs with w = 0"
-        expected = np.maximum(np.array(priors), -127).reshape(20, order)
+        # The posterior is the prior code, saturated to the build's LLR range
+        expected = np.clip(np.array(priors), -top, top).reshape(20, order)
         assert np.array_equal(got_l, expected), f"order {order}: posterior differs from the prior with w = 0"
         env.log.info("zero w: order %d, E = 0 and L = La at s_in = s_out = %d", order, shift)
 
@@ -201,7 +209,12 @@ async def prior_frame_shapes(dut):
     env = TopEnv(dut)
     await env.start()
     await env.regs.write(regs.IRQ_ENABLE, regs.PRIOR_SHORT | regs.PRIOR_LONG)
-    profiles = {0: square(6, iterative=True), 1: square(12, iterative=True, extrinsic=True), 2: square(8)}
+    largest = env.cfg.max_qam_log2
+    profiles = {
+        0: square(6, iterative=True),
+        1: square(largest, iterative=True, extrinsic=True),
+        2: square(builds.square_order(env.cfg, 8)),
+    }
     for index, profile in profiles.items():
         await program(env, index, profile)
     env.backpressure(sym=0.3, prior=0.5, llr=0.4)

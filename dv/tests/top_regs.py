@@ -2,7 +2,8 @@
 
 import cocotb
 
-from iol_model.config import DEFAULT_CFG, Profile, profile_readback, profile_word_legal, reset_profile
+from iol_model.config import Profile, profile_readback, profile_word_legal, reset_profile
+from iol_model.regs import TABLE_BANK_STRIDE, TABLE_ENTRY_STRIDE
 
 from tb import regs
 from tb.env import TopEnv
@@ -44,7 +45,7 @@ async def sweep_profiles(env, bank_valid, table_only=False):
         written = word | (env.rng.getrandbits(32) & FREE_BITS)
         # Unused bits are set at random, because they must be ignored.
         written |= env.rng.getrandbits(32) & ~Profile.decode(0xFFFFFFFF).word() & 0xFFFFFFFF
-        legal = profile_word_legal(DEFAULT_CFG, written, bank_valid)
+        legal = profile_word_legal(env.cfg, written, bank_valid)
         address = regs.profile_address(index)
         await env.regs.write(address, written, error=not legal)
         if legal:
@@ -66,9 +67,9 @@ async def reset_values(dut):
     await env.start()
     for address, value in RESET_VALUES.items():
         await env.regs.check(address, value)
-    await env.regs.check(regs.CONFIG, DEFAULT_CFG.config_word(), "CONFIG")
+    await env.regs.check(regs.CONFIG, env.cfg.config_word(), "CONFIG")
     for index in range(regs.PROFILES):
-        await env.regs.check(regs.profile_address(index), reset_profile().word(), f"PROFILE[{index}]")
+        await env.regs.check(regs.profile_address(index), reset_profile(env.cfg).word(), f"PROFILE[{index}]")
     env.log.info("registers: reset values checked")
 
 
@@ -153,11 +154,13 @@ async def table_access(dut):
     """Table words of the inactive bank store 22 bits and read back sign-extended.
 
     After reset bank 0 is active, so its writes are refused and its words
-    stay as they were.
+    stay as they were. Entries from TableDepth up to the end of each bank's
+    window are unmapped.
     """
     env = TopEnv(dut)
     await env.start()
-    entries = env.rng.sample(range(DEFAULT_CFG.table_depth), 24) + [0, DEFAULT_CFG.table_depth - 1]
+    depth = env.cfg.table_depth
+    entries = env.rng.sample(range(depth), min(24, depth)) + [0, depth - 1]
     written = {}
     for entry in entries:
         for quadrature in (False, True):
@@ -175,3 +178,18 @@ async def table_access(dut):
         await env.regs.write(address, ~before, error=True)
         await env.regs.check(address, before, f"active bank word 0x{address:04x}")
     env.log.info("table: writes to the active bank refused")
+
+    # Entries beyond the build's depth
+    window = TABLE_BANK_STRIDE // TABLE_ENTRY_STRIDE
+    if depth < window:
+        beyond = [depth, window - 1] + env.rng.sample(range(depth, window), min(8, window - depth))
+        for entry in beyond:
+            for bank in (0, 1):
+                for quadrature in (False, True):
+                    address = regs.table_address(bank, entry, quadrature)
+                    await env.regs.read(address, error=True)
+                    await env.regs.write(address, env.rng.getrandbits(32), error=True)
+        for entry in entries[:4]:
+            address = regs.table_address(1, entry)
+            await env.regs.check(address, written[address], f"table word 0x{address:04x} after unmapped writes")
+        env.log.info("table: %d entries from %d up refused in both banks", len(beyond), depth)

@@ -1,9 +1,13 @@
 # Reset in mid-traffic and accesses right after it
 
+from dataclasses import replace
+
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from tb import regs
+from iol_model.config import reset_profile
+
+from tb import builds, regs
 from tb.env import TopEnv
 from tb.flows import check_before_reset, program, score, square
 from tb.frames import prior_frame, sym_frame
@@ -12,13 +16,22 @@ from tb.stimulus import mixed_symbols
 PROFILES = {1: square(6), 2: square(12, max_log=True), 3: square(4, shift_out=0)}
 
 
+def for_build(cfg, profiles):
+    """profiles with square orders above the build's largest lowered to it."""
+    return {
+        index: replace(profile, order=builds.square_order(cfg, profile.order))
+        for index, profile in profiles.items()
+    }
+
+
 def traffic(env, count, users=4, profiles=PROFILES):
     """Symbol frames, and prior frames for those whose profile is iterative."""
     frames = []
     priors = []
+    profiles = for_build(env.cfg, profiles)
     for _ in range(count):
         index = env.rng.randrange(users)
-        profile = profiles.get(index, square(12))
+        profile = profiles.get(index, reset_profile(env.cfg))
         symbols = mixed_symbols(env.rng, profile.order, env.rng.randint(1, 30))
         frames.append(sym_frame(env.rng, symbols, index, env.lanes, mixed=True, later_users=users))
         if profile.iterative:
@@ -78,7 +91,7 @@ async def reset_mid_traffic(dut):
     """Reset during traffic with backpressure, then correct results from the first cycle on."""
     env = TopEnv(dut)
     await env.start()
-    for index, profile in PROFILES.items():
+    for index, profile in for_build(env.cfg, PROFILES).items():
         await program(env, index, profile)
     env.backpressure(sym=0.3, llr=0.4)
     env.send(*traffic(env, 30))
@@ -87,9 +100,9 @@ async def reset_mid_traffic(dut):
     check_before_reset(env, reset_cycle)
 
     # Profiles are back at their reset values, so PROFILE[1] is written again
-    await env.regs.check(regs.profile_address(1), square(12).word(), "PROFILE[1] after reset")
+    await env.regs.check(regs.profile_address(1), reset_profile(env.cfg).word(), "PROFILE[1] after reset")
     await env.regs.check(regs.LLR_COUNT, 0, "LLR_COUNT after reset")
-    await program(env, 1, square(8))
+    await program(env, 1, square(builds.square_order(env.cfg, 8)))
     env.backpressure(sym=0.3, llr=0.4)
     env.send(*traffic(env, 12))
     await score(env, start_cycle=reset_cycle + 1)
@@ -115,22 +128,23 @@ async def reset_with_priors(dut):
     """Reset in the middle of iterative traffic, with a prior beat waiting through it."""
     env = TopEnv(dut)
     await env.start()
-    for index, profile in ITERATIVE.items():
+    for index, profile in for_build(env.cfg, ITERATIVE).items():
         await program(env, index, profile)
     env.backpressure(sym=0.3, prior=0.3, llr=0.4)
     env.send(*traffic(env, 30, profiles=ITERATIVE))
     reset_cycle = await reset_once(env, env.rng.randint(3, 10), priors=True)
     check_before_reset(env, reset_cycle)
 
-    # After the reset every profile is square 4096 without priors. The prior
-    # beats left from before the reset form the first prior frame that the
-    # first iterative frame takes.
+    # After the reset every profile is the largest square order without
+    # priors. The prior beats left from before the reset form the first prior
+    # frame that the first iterative frame takes, whether the skid buffer has
+    # already taken them or the source still holds some.
     while not env.sym.idle():
         await env.clocks(1)
         env.check_stall(2000, "symbol frame left from before the reset")
-    left = not env.prior.idle()
+    left = not env.prior.idle() or any(beat.cycle > reset_cycle for beat in env.prior_beats)
     env.backpressure(sym=0.3, prior=0.3, llr=0.4)
-    for index, profile in ITERATIVE.items():
+    for index, profile in for_build(env.cfg, ITERATIVE).items():
         await program(env, index, profile)
     frames, priors = traffic(env, 12, profiles=ITERATIVE)
     if left:

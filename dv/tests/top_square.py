@@ -12,6 +12,7 @@ ORDER_NAMES = {2: "qpsk", 4: "16qam", 6: "64qam", 8: "256qam", 10: "1024qam", 12
 
 async def square_traffic(dut, order):
     env = TopEnv(dut)
+    assert order <= env.cfg.max_qam_log2, f"order {order} is above the build's MaxQamLog2"
     await env.start()
     env.backpressure(sym=0.3, prior=0.3, llr=0.4)
     rng = env.rng

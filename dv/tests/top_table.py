@@ -6,9 +6,10 @@ import cocotb
 import numpy as np
 
 from iol_model import double
-from iol_model.config import DEFAULT_CFG, Profile
+from iol_model.config import Profile
 from iol_model.constellations import named, quantize_table, table_points
 
+from tb import builds
 from tb.env import TopEnv
 from tb.flows import (
     compare_codes,
@@ -21,7 +22,7 @@ from tb.flows import (
     square,
 )
 from tb.frames import prior_frame, sym_frame
-from tb.stimulus import W_MAX, as_arrays, channel_symbols, uniform_symbols
+from tb.stimulus import W_MAX, as_arrays, channel_symbols, full_bank, uniform_symbols
 
 TABLES = {"8psk": 3, "16psk": 4, "64apsk": 6, "128apsk": 7, "256apsk": 8}
 
@@ -30,9 +31,9 @@ def table_profile(order, **fields):
     return Profile(order=order, table=True, **fields)
 
 
-def padded(codes):
-    """Table codes of a constellation in a full bank (unused entries zero)."""
-    bank = np.zeros((DEFAULT_CFG.table_depth, 2), dtype=np.int64)
+def padded(codes, depth):
+    """Table codes of a constellation in a full bank of depth entries (unused entries zero)."""
+    bank = np.zeros((depth, 2), dtype=np.int64)
     bank[: len(codes)] = codes
     return bank
 
@@ -48,8 +49,9 @@ def table_symbols(rng, codes, count):
 
 async def table_traffic(dut, name):
     env = TopEnv(dut)
-    await env.start()
     order = TABLES[name]
+    assert order <= env.cfg.table_log2, f"{name} does not fit a table of {env.cfg.table_depth} points"
+    await env.start()
     codes = quantize_table(named(name))
     await install_table(env, codes)
     rng = env.rng
@@ -108,7 +110,7 @@ async def bpsk_closed_form(dut):
         max_log = table_profile(1, shift_out=shift_out, max_log=True)
         await program(env, 2, exact)
         await program(env, 3, max_log)
-        limit = 120 * 2.0**shift_out
+        limit = 120 * 2.0 ** (env.llr_width - 8) * 2.0**shift_out
         symbols = []
         while len(symbols) < 48:
             z_i, z_q = env.rng.randint(-20000, 20000), env.rng.randint(-32768, 32767)
@@ -122,7 +124,8 @@ async def bpsk_closed_form(dut):
         env.log.info("bpsk: s_out %d, worst distance to 4 w Re z %.3f LSB", shift_out, error.max())
         assert error.max() <= 1.0, f"s_out {shift_out}: {np.count_nonzero(error > 1)} LLRs beyond 1 LSB"
         assert np.array_equal(got_exact, got_max_log), f"s_out {shift_out}: max-log differs from max*"
-        compare_codes(env, got_exact, model_codes(exact, symbols, table=padded(codes)), f"bpsk s_out {shift_out}")
+        table = padded(codes, env.cfg.table_depth)
+        compare_codes(env, got_exact, model_codes(exact, symbols, env.llr_width, table=table), f"bpsk s_out {shift_out}")
 
 
 @cocotb.test()
@@ -134,7 +137,7 @@ async def psk_boundaries_high_w(dut):
     for name, shift_out in (("8psk", 1), ("16psk", 1), ("16psk", -2)):
         size = 1 << TABLES[name]
         codes = quantize_table(named(name))
-        await install_table(env, padded(codes))
+        await install_table(env, padded(codes, env.cfg.table_depth))
         profile = table_profile(TABLES[name], shift_out=shift_out)
         await program(env, 0, profile)
         symbols = []
@@ -147,8 +150,8 @@ async def psk_boundaries_high_w(dut):
             z_q = round(radius * math.sin(angle) * 4096)
             symbols.append((z_i, z_q, w))
         (got,) = await run_jobs(env, [(0, profile, symbols)])
-        table = padded(codes)
-        compare_codes(env, got, model_codes(profile, symbols, table=table), f"{name} at high w")
+        table = padded(codes, env.cfg.table_depth)
+        compare_codes(env, got, model_codes(profile, symbols, env.llr_width, table=table), f"{name} at high w")
         z_i, z_q, w = as_arrays(symbols)
         exact = double.demap(profile, z_i, z_q, w, table=table) / 2.0**shift_out
         top = (1 << (env.llr_width - 1)) - 1
@@ -173,8 +176,11 @@ async def axis_matches_table(dut):
     await env.start()
     env.backpressure(sym=0.2, prior=0.2, llr=0.3)
     for order in (4, 6):
+        if order > env.cfg.table_log2:
+            env.log.info("axis vs table: %d-QAM does not fit a table of %d points", 1 << order, env.cfg.table_depth)
+            continue
         codes = quantize_table(named(f"{1 << order}qam"))
-        await install_table(env, padded(codes))
+        await install_table(env, padded(codes, env.cfg.table_depth))
         for shift_out, iterative in ((-2, False), (1, False), (-2, True), (0, True)):
             fields = {"shift_out": shift_out, "iterative": iterative}
             axis = square(order, **fields)
@@ -216,10 +222,12 @@ async def axis_matches_table(dut):
 async def multipass_backpressure(dut):
     """Heavy output backpressure across 128- and 256-point symbols."""
     env = TopEnv(dut)
+    names = [name for name in ("128apsk", "256apsk") if TABLES[name] <= env.cfg.table_log2]
+    assert names, f"a table of {env.cfg.table_depth} points has no multi-pass mode"
     await env.start()
-    for name in ("128apsk", "256apsk"):
+    for name in names:
         codes = quantize_table(named(name))
-        await install_table(env, padded(codes))
+        await install_table(env, padded(codes, env.cfg.table_depth))
         profile = table_profile(TABLES[name])
         await program(env, 0, profile)
         env.backpressure(sym=0.1, llr=0.8)
@@ -237,18 +245,22 @@ async def mode_switching(dut):
     """Back-to-back frames switching square, single-pass table and multi-pass table modes."""
     env = TopEnv(dut)
     await env.start()
-    codes = quantize_table(named("256apsk"))
+    cfg = env.cfg
+    name, points = full_bank(cfg.table_depth)
+    codes = quantize_table(points)
     await install_table(env, codes)
+    env.log.info("modes: %s table loaded", name)
     # Smaller tables use the first entries of the same bank
+    largest = cfg.table_log2
     profiles = {
         0: square(4),
-        1: square(12, max_log=True),
-        2: table_profile(3),
-        3: table_profile(6, shift_out=0),
-        4: table_profile(7),
-        5: table_profile(8, max_log=True),
+        1: square(builds.square_order(cfg, 12), max_log=True),
+        2: table_profile(min(3, largest)),
+        3: table_profile(min(6, largest), shift_out=0),
+        4: table_profile(min(7, largest)),
+        5: table_profile(min(8, largest), max_log=True),
         6: table_profile(1),
-        7: square(8, shift_out=1),
+        7: square(builds.square_order(cfg, 8), shift_out=1),
     }
     for index, profile in profiles.items():
         await program(env, index, profile)
