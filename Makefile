@@ -56,16 +56,19 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) 
 # Mutants of the given units, or of every unit in the table
 UNITS ?=
 
-.PHONY: help setup ci lint elab test coverage synth mutants mutants-ci format-check clean
+.PHONY: help setup ci lint elab test coverage synth mutants mutants-ci format-check clean targets builds error-study
 
 help:
 	@echo "Targets:"
 	@echo "  setup         install the pinned Python packages"
 	@echo "  ci            lint, elab, test and the enabled mutant shares"
-	@echo "  lint          Verilator -Wall and slang on every shipped build ($(BUILDS))"
+	@echo "  lint          Verilator -Wall and slang on every build in the list ($(BUILDS))"
 	@echo "  elab          Yosys elaboration checks of iol_top"
 	@echo "  test          cocotb tests under dv/"
 	@echo "  coverage      line, branch and cover-point coverage of the RTL"
+	@echo "  targets       accuracy and GMI targets on the RTL, full set"
+	@echo "  builds        top-level regression on every build of the range set"
+	@echo "  error-study   accuracy and GMI study on the bit-exact model"
 	@echo "  synth         ASAP7 synthesis and slow-corner timing at 533 MHz"
 	@echo "  mutants       mutant rows of UNITS (all units if empty)"
 	@echo "  format-check  verible-verilog-format --verify on rtl/"
@@ -152,6 +155,20 @@ mutants-ci:
 	else \
 	  $(PYTHON) scripts/mutants.py run --units $(CI_MUTANT_UNITS); \
 	fi
+
+# Measure the accuracy and GMI targets on the RTL, full set
+targets:
+	@echo "targets: accuracy and GMI on the RTL"
+	IOL_BUILD_JOBS=2 $(PYTHON) -m pytest -v -o cache_dir=$(BUILD)/pytest_cache dv/tests/full_targets.py
+
+# Run the top-level regression on every build of the range set
+builds:
+	@echo "builds: top-level regression across the build range"
+	IOL_BUILD_JOBS=2 $(PYTHON) -m pytest -v -o cache_dir=$(BUILD)/pytest_cache dv/tests/full_builds.py
+
+# Measure the accuracy and GMI targets on the bit-exact model
+error-study:
+	$(PYTHON) dv/model/error_study.py
 
 format-check:
 	@status=0; for file in $(wildcard rtl/*.sv); do \

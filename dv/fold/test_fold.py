@@ -27,9 +27,10 @@ BUILD_ARGS = [
     "-O3",
 ]
 
-# Line, branch and cover-property coverage when IOL_COVERAGE is set
+# Line, branch and cover-property coverage when IOL_COVERAGE is set. The runner
+# verilates on every call, and --skip-identical keeps an unchanged build as it is.
 COVERAGE = os.environ.get("IOL_COVERAGE", "") not in ("", "0")
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"] if COVERAGE else []
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--skip-identical"] if COVERAGE else []
 
 # Each test case with its fixed seed
 CASES = {

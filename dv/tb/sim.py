@@ -28,7 +28,8 @@ BUILD_ARGS = [
     "-O3",
 ]
 
-# Line, branch and cover-property coverage when IOL_COVERAGE is set
+# Line, branch and cover-property coverage when IOL_COVERAGE is set. The runner
+# verilates on every call, and --skip-identical keeps an unchanged build as it is.
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--skip-identical"]
 
 
