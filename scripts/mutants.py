@@ -34,6 +34,9 @@ DECLARATION = re.compile(
     r"`define|`timescale)\b"
 )
 SKIPPED = re.compile(r"^for \(|rst_n|\$(display|error|fatal|info|warning|finish|stop)|\b(assert|assume|cover)\b")
+TYPED_DECLARATION = re.compile(r"^(\w+::)?\w+_t\b(?!')")
+ELABORATION_TASK = re.compile(r"^\$(error|fatal|warning|info)\b")
+GENERATE_LABEL = re.compile(r"\bbegin\s*:\s*g_\w+")
 LVALUE = re.compile(r"^\s*[\w.\[\]:{}, ']+$")
 
 
@@ -150,10 +153,14 @@ def mutations(line):
 
 def eligible_lines(path):
     """Yield (line number, text) of lines that can carry a fault."""
+    lines = path.read_text().splitlines()
     depth = 0
     skip_depth = None
-    for number, line in enumerate(path.read_text().splitlines(), start=1):
+    in_declaration = False
+    in_parameters = False
+    for number, line in enumerate(lines, start=1):
         text = line.strip()
+        code = code_part(text).strip()
         if re.match(r"`(ifdef|ifndef)\b", text):
             depth += 1
             if skip_depth is None and text.startswith("`ifndef SYNTHESIS"):
@@ -169,18 +176,44 @@ def eligible_lines(path):
             continue
         if skip_depth is not None or not text or text.startswith("//"):
             continue
-        if DECLARATION.match(text) or SKIPPED.search(text):
+
+        # Skip declarations to their semicolon and parameter overrides of instances
+        if in_declaration:
+            in_declaration = not code.endswith(";")
+            continue
+        if in_parameters:
+            in_parameters = not code.startswith(")")
+            continue
+        if code.endswith("#("):
+            in_parameters = True
+            continue
+        if DECLARATION.match(text) or TYPED_DECLARATION.match(text):
+            in_declaration = not code.endswith(";")
+            continue
+
+        # Skip build checks, which only stop elaboration
+        following = next((later.strip() for later in lines[number:] if later.strip()), "")
+        if re.match(r"(end )?(else )?if\b", code) and ELABORATION_TASK.match(following):
+            continue
+        if SKIPPED.search(text):
             continue
         if mutations(text):
             yield number, text
 
 
 def classify(text):
-    """Call a line control if it steers flow, is boolean or names a handshake, counter or state."""
+    """Call a line control if it steers flow, is boolean or names a handshake, counter or state.
+
+    A generate condition only selects structure, so its words alone decide.
+    """
     code = code_part(text)
+    if CONTROL_WORDS.search(code):
+        return "control"
+    if GENERATE_LABEL.search(code):
+        return "datapath"
     if re.match(r"(end )?(else )?(if|case|unique case|priority case)\b", code):
         return "control"
-    if CONTROL_WORDS.search(code) or re.search(r"&&|\|\||=\s+1'b[01];", code):
+    if re.search(r"&&|\|\||=\s+1'b[01];", code):
         return "control"
     return "datapath"
 
