@@ -31,7 +31,7 @@ l1-q12-t256-w8.params := Lanes=1 MaxQamLog2=12 TableDepth=256 LlrWidth=8
 l1-q12-t256-w8.files := dv/tb/iol_top_build.sv
 
 # Units whose mutant rows run in CI
-CI_MUTANT_UNITS :=
+CI_MUTANT_UNITS := sched axis fold regs
 
 PYTHON := python3
 PY_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-apb==1.1.0 pytest==9.2.0 numpy==2.4.6
@@ -147,13 +147,13 @@ synth:
 
 # Run mutant rows against their catching tests
 mutants:
-	$(PYTHON) scripts/mutants.py run $(if $(strip $(UNITS)),--units $(UNITS))
+	$(PYTHON) scripts/mutants.py run --jobs 3 $(if $(strip $(UNITS)),--units $(UNITS))
 
 mutants-ci:
 	@if [ -z "$(strip $(CI_MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit enabled for CI"; \
 	else \
-	  $(PYTHON) scripts/mutants.py run --units $(CI_MUTANT_UNITS); \
+	  $(PYTHON) scripts/mutants.py run --jobs 3 --units $(CI_MUTANT_UNITS); \
 	fi
 
 # Measure the accuracy and GMI targets on the RTL, full set

@@ -12,7 +12,9 @@ import signal
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = Path("dv/mutants/table.csv")
@@ -279,7 +281,9 @@ def draw(args):
     files = [Path(name) for name in args.files] if args.files else [Path(f"rtl/iol_{args.unit}.sv")]
     control = (args.count + 1) // 2 if args.control is None else args.control
     wanted = {"control": control, "datapath": args.count - control}
-    taken = {(row["file"], row["old"]) for row in rows}
+    # Never draw a line again, including that of a row pruned since the last commit
+    committed = committed_rows() or {}
+    taken = {(row["file"], row["old"]) for row in rows + list(committed.values())}
 
     # Collect candidate lines per class
     candidates = {"control": [], "datapath": []}
@@ -298,7 +302,7 @@ def draw(args):
 
     # Draw lines with shuf and pick one fault each
     # Never reuse the id of a row that was pruned after the last commit
-    known = [row["id"] for row in rows] + list(committed_rows() or {})
+    known = [row["id"] for row in rows] + list(committed)
     next_id = 1 + max((int(name[1:]) for name in known), default=0)
     added = []
     for kind in ("control", "datapath"):
@@ -361,11 +365,14 @@ def apply(row, folder):
     return index + 1
 
 
-def copy_rtl(destination):
+def copy_tree(destination):
+    """Copy the RTL and the testbench, so every run has its own builds and results."""
     if destination.exists():
         shutil.rmtree(destination)
     destination.mkdir(parents=True)
-    shutil.copytree("rtl", destination / "rtl")
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    for folder in ("rtl", "dv"):
+        shutil.copytree(folder, destination / folder, ignore=ignore)
 
 
 def module_name(path):
@@ -390,47 +397,137 @@ def builds(folder, top):
     return True, log
 
 
-def remove_builds(folder):
-    """Delete the simulator builds of an RTL copy."""
-    # The testbench keys each Verilator build folder by a hash of the RTL folder.
-    key = "rtl-" + hashlib.sha1(str((folder / "rtl").resolve()).encode()).hexdigest()[:10]
-    for path in list(Path("build").glob(f"**/{key}")) + list(Path("build").glob(f"**/{key}.lock")):
-        if path.is_dir():
-            shutil.rmtree(path, ignore_errors=True)
-        else:
-            path.unlink(missing_ok=True)
+def simulator_failed(folder, log):
+    """True if a Verilator or C++ build inside the test failed."""
+    if re.search(r"Verilator build of .* failed", log):
+        return True
+    for path in (folder / "build").rglob("build.log"):
+        text = path.read_text(errors="replace")
+        if "Exiting due to" in text or "make: ***" in text:
+            return True
+    return False
 
 
-def run_test(test, folder, timeout):
-    """Run one pytest node on the RTL copy in folder and return (outcome, seconds, log)."""
-    env = dict(os.environ)
-    env["IOL_RTL_DIR"] = str((folder / "rtl").resolve())
+def test_results(report):
+    """Return {node name: passed} from a JUnit report."""
+    if not report.exists():
+        return {}
+    results = {}
+    for case in ElementTree.parse(report).getroot().iter("testcase"):
+        failed = any(child.tag in ("failure", "error", "skipped") for child in case)
+        results[case.get("name")] = not failed
+    return results
+
+
+def pytest_command(tests, report):
+    # Ignore xfail marks, so a failing test is never read as a pass
+    return [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "--runxfail",
+            f"--junitxml={report.resolve()}", *tests]
+
+
+def run_pytest(tests, folder, timeout, report):
+    """Run pytest nodes in an RTL and testbench copy, return (exit code or None on time-out, seconds, log)."""
+    env = {name: value for name, value in os.environ.items() if name not in ("IOL_RTL_DIR", "IOL_COVERAGE")}
     env.setdefault("IOL_BUILD_JOBS", "2")
-    command = [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", test]
     start = time.monotonic()
 
     # Run in a new session so that a time-out also stops the simulator
     process = subprocess.Popen(
-        command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True
+        pytest_command(tests, report), cwd=folder, env=env,
+        stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True,
     )
     try:
         log, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         log, _ = process.communicate()
-        return "timeout", time.monotonic() - start, log
-    seconds = time.monotonic() - start
-    if process.returncode == 0:
-        return "survived", seconds, log
-    if process.returncode == 1:
-        # A simulator that does not build fails the test without judging the mutant.
-        if "Exiting due to" in log or "make: ***" in log:
-            return "build-error", seconds, log
-        return "killed", seconds, log
-    return "test-error", seconds, log
+        return None, time.monotonic() - start, log
+    return process.returncode, time.monotonic() - start, log
+
+
+def test_name(test):
+    return test.split("::")[-1]
+
+
+def build_group(test):
+    """Tests that share one simulator build, so the baseline builds each once."""
+    if test.startswith("dv/fold/"):
+        return "fold"
+    match = re.search(r"test_build\[([\w-]+):", test)
+    return match.group(1) if match else "default"
+
+
+def baseline(tests, jobs):
+    """Run every catching test on an unchanged copy, return {test: time-out} or exit."""
+    folder = WORK / "baseline"
+    copy_tree(folder)
+    groups = {}
+    for test in sorted(tests):
+        groups.setdefault(build_group(test), []).append(test)
+
+    def run_group(name):
+        print(f"mutants: baseline {name}: {' '.join(test_name(t) for t in groups[name])}", flush=True)
+        report = WORK / f"baseline-{name}.xml"
+        report.unlink(missing_ok=True)
+        code, seconds, log = run_pytest(groups[name], folder, 3600, report)
+        return name, code, seconds, log, test_results(report)
+
+    limits = {}
+    failures = []
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for name, code, seconds, log, results in pool.map(run_group, groups):
+            (WORK / f"baseline-{name}.log").write_text(log)
+            missing = [t for t in groups[name] if not results.get(test_name(t), False)]
+            if code != 0 or missing:
+                print(log[-4000:])
+                failures.append(f"{name} ({'time-out' if code is None else f'exit {code}'}, "
+                                f"not passed: {' '.join(missing) or 'none'})")
+                continue
+            # A mutant run builds once and runs one test, which the group run bounds
+            limit = max(300.0, 3 * seconds + 60)
+            for test in groups[name]:
+                limits[test] = limit
+            print(f"mutants: baseline {name} passed in {seconds:.0f} s, time-out {limit:.0f} s", flush=True)
+    shutil.rmtree(folder, ignore_errors=True)
+    if failures:
+        sys.exit("mutants: FAIL, catching tests do not pass on the unchanged RTL: " + "; ".join(failures))
+    return limits
+
+
+def run_row(row, top, limit, keep):
+    """Apply one row to its own copy and run its test, return (outcome, seconds, log)."""
+    folder = WORK / row["id"]
+    copy_tree(folder)
+    line = apply(row, folder) if top else None
+    seconds = 0.0
+    if line is None:
+        outcome, log = "gone", f"line not found: {row['old']}\n"
+    else:
+        row["line"] = str(line)
+        ok, log = builds(folder, top)
+        if not ok:
+            outcome = "build-error"
+        else:
+            report = folder / "result.xml"
+            code, seconds, log = run_pytest([row["test"]], folder, limit, report)
+            passed = test_results(report).get(test_name(row["test"]))
+            if code is None:
+                outcome = "timeout"
+            elif code == 0 and passed:
+                outcome = "survived"
+            elif code == 1 and simulator_failed(folder, log):
+                outcome = "build-error"
+            elif code == 1 and passed is False:
+                outcome = "killed"
+            else:
+                outcome = "test-error"
+    if not keep:
+        shutil.rmtree(folder, ignore_errors=True)
+    return outcome, seconds, log
 
 
 def run(args):
+    started = time.monotonic()
     rows = read_table()
     selected = [
         row for row in rows
@@ -450,57 +547,39 @@ def run(args):
     if changed:
         sys.exit(f"mutants: FAIL, rows {' '.join(changed)} differ from the committed table, commit it first")
 
-    # Check that the unchanged RTL builds and passes every catching test
-    folder = WORK / "baseline"
-    copy_rtl(folder)
+    # Check that the unchanged units build and that every catching test passes
+    WORK.mkdir(parents=True, exist_ok=True)
     tops = {row["file"]: module_name(Path(row["file"])) for row in selected if Path(row["file"]).exists()}
     for file_name, top in sorted(tops.items()):
-        ok, log = builds(folder, top)
+        ok, log = builds(Path("."), top)
         if not ok:
             print(log[-4000:])
             sys.exit(f"mutants: FAIL, {top} in {file_name} does not build unchanged")
-    limits = {}
-    for test in sorted({row["test"] for row in selected}):
-        print(f"mutants: baseline {test}", flush=True)
-        outcome, seconds, log = run_test(test, folder, 3600)
-        if outcome != "survived":
-            print(log[-4000:])
-            sys.exit(f"mutants: FAIL, {test} does not pass on the unchanged RTL ({outcome})")
-        limits[test] = args.timeout or max(120.0, 4 * seconds + 60)
-        print(f"mutants: baseline passed in {seconds:.0f} s, time-out {limits[test]:.0f} s", flush=True)
-    if not args.keep:
-        remove_builds(folder)
-        shutil.rmtree(folder)
+    limits = baseline({row["test"] for row in selected}, args.jobs)
+    if args.timeout:
+        limits = {test: args.timeout for test in limits}
 
-    # Apply each row to its own copy and run its test
-    for number, row in enumerate(selected, start=1):
-        folder = WORK / row["id"]
-        copy_rtl(folder)
-        line = apply(row, folder) if row["file"] in tops else None
-        seconds = 0.0
-        if line is None:
-            outcome, log = "gone", f"line not found: {row['old']}\n"
-        else:
-            row["line"] = str(line)
-            ok, log = builds(folder, tops[row["file"]])
-            if ok:
-                outcome, seconds, log = run_test(row["test"], folder, limits[row["test"]])
-            else:
-                outcome = "build-error"
-        row["status"] = outcome
-        (WORK / f"{row['id']}.log").write_text(log)
-        print(f"mutants: [{number}/{len(selected)}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
-              f"{row['operator']} -> {outcome} ({seconds:.0f} s)", flush=True)
-        if not args.keep:
-            remove_builds(folder)
-            shutil.rmtree(folder)
-        write_table(rows)
+    # Run the rows, those of the top-level build first because they take longest
+    order = sorted(selected, key=lambda row: build_group(row["test"]) == "fold")
+    print(f"mutants: running {len(order)} rows, {args.jobs} at a time", flush=True)
+    counts = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {
+            pool.submit(run_row, row, tops.get(row["file"]), limits[row["test"]], args.keep): row for row in order
+        }
+        for number, future in enumerate(as_completed(futures), start=1):
+            row = futures[future]
+            outcome, seconds, log = future.result()
+            row["status"] = outcome
+            counts[outcome] = counts.get(outcome, 0) + 1
+            (WORK / f"{row['id']}.log").write_text(log)
+            print(f"mutants: [{number}/{len(order)}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"{row['operator']} -> {outcome} ({seconds:.0f} s)", flush=True)
+            write_table(rows)
 
     # Summarize and judge
-    counts = {}
-    for row in selected:
-        counts[row["status"]] = counts.get(row["status"], 0) + 1
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    print(f"mutants: run took {time.monotonic() - started:.0f} s")
     waived = [row["id"] for row in rows if row["disposition"].startswith("waived")]
     failures = []
     for row in selected:
@@ -547,6 +626,7 @@ def main():
     run_parser.add_argument("--units", nargs="+", help="units to run (default all)")
     run_parser.add_argument("--ids", nargs="+", help="row ids to run")
     run_parser.add_argument("--timeout", type=float, help="seconds per test (default from the baseline)")
+    run_parser.add_argument("--jobs", type=int, default=3, help="mutants built and run at once (default 3)")
     run_parser.add_argument("--keep", action="store_true", help="keep the RTL copies")
 
     commands.add_parser("prune", help="remove rows that did not build or whose line is gone")
