@@ -31,7 +31,7 @@ l1-q12-t256-w8.params := Lanes=1 MaxQamLog2=12 TableDepth=256 LlrWidth=8
 l1-q12-t256-w8.files := dv/tb/iol_top_build.sv
 
 # Units whose mutant rows run in CI
-CI_MUTANT_UNITS := sched axis fold regs
+CI_MUTANT_UNITS := ingress sched axis point fold post regs
 
 PYTHON := python3
 PY_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-apb==1.1.0 pytest==9.2.0 numpy==2.4.6
@@ -61,7 +61,7 @@ UNITS ?=
 help:
 	@echo "Targets:"
 	@echo "  setup         install the pinned Python packages"
-	@echo "  ci            lint, elab, test and the enabled mutant shares"
+	@echo "  ci            lint, elab, test, coverage and the enabled mutant shares"
 	@echo "  lint          Verilator -Wall and slang on every build in the list ($(BUILDS))"
 	@echo "  elab          Yosys elaboration checks of iol_top"
 	@echo "  test          cocotb tests under dv/"
@@ -77,7 +77,7 @@ help:
 setup:
 	$(PYTHON) -m pip install --disable-pip-version-check $(PY_PACKAGES)
 
-ci: lint elab test mutants-ci
+ci: lint elab test coverage mutants-ci
 
 # Lint every shipped build
 lint: $(addprefix lint-,$(BUILDS))

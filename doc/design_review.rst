@@ -42,8 +42,8 @@ run that covers it. Tests are named as ``file::test`` under ``dv/``.
        LLR by 0.116 at w = 2^15.
      - Low
      - Table points carry 20 fraction bits (22-bit I and Q).
-     - ``tests/top_table.py::psk_boundaries_high_w`` and the axis-versus-table
-       comparison at high w.
+     - ``tests/top_table.py::psk_boundaries_high_w``,
+       ``tests/top_table.py::axis_matches_table``.
    * - R4
      - A frame whose last beat is empty with ``tlast`` has no last slot,
        so no ``tlast`` is sent and the next frame's LLRs join its beat.

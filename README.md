@@ -38,13 +38,15 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | Command | What it does |
 | --- | --- |
 | `make setup` | installs the pinned Python packages |
-| `make ci` | the test command: lint, elab and test |
+| `make ci` | the test command: lint, elab, test, coverage and the mutant rows |
 | `make lint` | Verilator `-Wall` and slang on every build in the list |
 | `make elab` | Yosys reads the design and checks for latches, loops and undriven nets |
 | `make test` | model checks, the fold unit testbench and the top-level cocotb tests |
 | `make targets` | the full accuracy and GMI measurement on the RTL |
 | `make error-study` | the accuracy and GMI study on the bit-exact model |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
+| `make coverage` | line, branch and cover-point coverage of the RTL |
+| `make builds` | the top-level regression on every build of the range set |
 | `make mutants` | planted one-line faults against their catching tests |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, the
@@ -54,15 +56,44 @@ which installs the Python packages and runs `make ci`.
 
 ## Measured results
 
-| Figure | Requirement | Measured | Make target |
+The targets are the requirements' figures. Each result names the command
+that measured it.
+
+| Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
-| Unsaturated LLRs within 1 LSB, every square order, 8-PSK, 16-PSK, 64-point table, 0 to 45 dB | at least 99.9% | 100% | `make targets` |
-| Worst LLR error | at most 2 LSB | 0.89 LSB | `make targets` |
-| Saturated LLRs with a wrong sign | none | none | `make targets` |
-| GMI loss, three Es/N0 points per order, 10,000 symbols each | at most 0.01 bit | 0.0055 bit (4096-QAM, 22.1 dB) | `make targets` |
-| Issue rate, 4,000-symbol frames, every mode, with and without priors | ceil(N/S)P cycles | one slot per cycle | `make test` |
-| Single-pass latency | at most 28 cycles | 24 cycles | `make test` |
+| Unsaturated LLRs within 1 LSB (8-bit, LSB 1/4, 0 to 45 dB, every square order, 8-PSK, 16-PSK, 64-point table) | at least 99.9% | 100% on the RTL | `make targets` |
+| Worst unsaturated LLR error | at most 2 LSB | 0.89 LSB on the RTL | `make targets` |
+| Saturated LLRs with the wrong sign | none | none | `make targets` |
+| GMI loss at three Es/N0 points per order, 10,000 symbols each | at most 0.01 bit per symbol | at most 0.0055 bit on the RTL (4096-QAM, 22.1 dB) | `make targets` |
+| The same figures on the bit-exact model, with the max-log loss (up to 0.206 bit for 4096-QAM at 22 dB) | as above | all met | `make error-study` |
+| Issue rate over 4,000-symbol frames, every mode, with and without priors, no backpressure | ceil(N/S)P cycles | one slot per cycle | `make test` |
+| Single-pass latency, one-symbol frame | at most 28 cycles | 24 cycles (20 to 24 at smaller builds) | `make test` |
+| Planted one-line faults (deliberate test bugs in copies of the RTL, `dv/mutants/table.csv`) | every row killed or waived | 30 of 30 killed | `make mutants` |
+| Line and branch coverage of the RTL, with the exclusions in `dv/coverage/exclusions.txt` | 90% | 100% lines, 100% branches, all 33 cover points hit | `make coverage` |
+
+`make test` runs a reduced accuracy and GMI set (400 symbols per SNR point
+and 2,000 per GMI point) so that CI stays short. The table above gives the
+full set.
 
 ## Known issues
 
-- The synthesis timing result is listed below once measured.
+- `make synth` has not produced a timing report for the full default
+  design. The flat ABC technology mapping of the whole design ran for more
+  than 80 minutes on this machine without finishing, so the 533 MHz slow
+  corner timing of the complete block is not yet measured, and no path has
+  been pipelined on the strength of it.
+- `make pnr` (layout at both corners) and the gate-level check of the
+  synthesized netlist in Icarus are not built yet.
+- The SymbiYosys proofs of ordering, LLR count and progress (`make formal`)
+  are not in CI yet.
+- The counters' saturation at 0xFFFFFFFF is not reached by any simulation,
+  because it needs at least 2^27 cycles. Those lines are excluded from the
+  coverage figure with that reason.
+- The `$isunknown` checks in the RTL assertions cannot fire under
+  Verilator's two-state simulation. X propagation is not checked.
+- Several cover points are hit by only one test on its fixed seed (a
+  MATCH swap, a refused table write to a busy bank, a counter write racing
+  an increment), and the two-beat push into the output FIFO is rare in the
+  suite. `make coverage` fails if a cover point is lost.
+- Mutant M019 matters only in builds where the fold never sees a
+  multi-pass table, so its catching test runs the `l1-q6-t16-w4` build.
