@@ -96,9 +96,10 @@ Features and their tests
        ``tests/top_regs.py::profile_values_after_swap``,
        ``tests/top_regs.py::access_errors``
    * - STATUS, IRQ_ENABLE, ``irq`` and the three counters, with racing
-       writes
+       writes and saturation
      - ``tests/top_counters.py::status_and_irq``,
-       ``tests/top_counters.py::counters_clear_and_count``
+       ``tests/top_counters.py::counters_clear_and_count``,
+       ``tests/top_counters.py::counters_saturate``
    * - Requests in one cycle: a PROFILE write, a SWAP request or a table
        write against a frame start, a STATUS event against its clear, a
        counter increment against a counter write
@@ -297,5 +298,8 @@ instances and over the builds.
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line with
 its reason. They cover the two packages, the assertion and cover code
 inside ``ifndef SYNTHESIS``, constant functions that run at elaboration
-only, two ``default`` items that the select decode cannot reach, and the
-saturation of the 32-bit counters, which needs 2^32 events.
+only, and two ``default`` items that the select decode cannot reach.
+The saturation of the 32-bit counters is reached by
+``tests/top_counters.py::counters_saturate``, which preloads the counters
+through VPI just below 0xFFFFFFFF, because 2^32 events cannot be
+simulated.

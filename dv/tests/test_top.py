@@ -84,6 +84,7 @@ CASES = [
     # Counters, status and interrupt
     case("top_counters", "status_and_irq", 111),
     case("top_counters", "counters_clear_and_count", 112),
+    case("top_counters", "counters_saturate", 113),
     # Corners for the cover points
     case("top_cover_corners", "output_stall_holds_every_credit", 121),
     case("top_cover_corners", "status_clear_races_events", 122),

@@ -6,6 +6,7 @@ from iol_model import stream
 
 from tb import builds, regs
 from tb.env import TopEnv
+from tb.expect import COUNTER_NAMES
 from tb.flows import program, score, square
 from tb.frames import empty_sym_frame, prior_frame, sym_frame
 from tb.stimulus import mixed_symbols
@@ -113,3 +114,35 @@ async def counters_clear_and_count(dut):
         got[1],
         " or ".join(str(delay) for delay in matching),
     )
+
+
+@cocotb.test()
+async def counters_saturate(dut):
+    """Counters preloaded near 0xFFFFFFFF stop at the maximum and read back as the model's count added."""
+    env = TopEnv(dut)
+    await env.start()
+    env.backpressure(sym=0.2, prior=0.2, llr=0.3)
+    maximum = (1 << 32) - 1
+    # Preload the three counters (LLR, saturated, frame order in the register)
+    bases = {"LLR_COUNT": maximum - 40, "SAT_COUNT": maximum - 3, "FRAME_COUNT": maximum - 9}
+    order = ("LLR_COUNT", "SAT_COUNT", "FRAME_COUNT")
+    packed = sum(bases[name] << (32 * index) for index, name in enumerate(order))
+    dut.u_regs.count_q.value = packed
+    await env.clocks(2)
+    for address, name in COUNTER_NAMES.items():
+        await env.regs.check(address, bases[name], f"{name} after the preload")
+    env.log.info("counters: preloaded just below 0xFFFFFFFF")
+
+    # Run traffic with saturated LLRs and check the sums stop at the maximum
+    await program(env, 3, square(builds.square_order(env.cfg, 6)))
+    symbols = [(30000, -30000, (1 << 20) - 1)] * 6 + mixed_symbols(env.rng, 6, 20)
+    frames = [sym_frame(env.rng, symbols, 3, env.lanes) for _ in range(4)]
+    env.send(frames)
+    expectation = await score(env, registers=False)
+    for address, name in COUNTER_NAMES.items():
+        counted = expectation.counters[name]
+        assert counted > 0, f"model counted no {name} events"
+        wanted = min(bases[name] + counted, maximum)
+        await env.regs.check(address, wanted, f"{name} after {counted} events")
+        env.log.info("counters: %s %d events on %d gives 0x%08x", name, counted, bases[name], wanted)
+    assert expectation.counters["LLR_COUNT"] > 40 and expectation.counters["SAT_COUNT"] > 3

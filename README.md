@@ -86,9 +86,6 @@ full set.
   synthesized netlist in Icarus are not built yet.
 - The SymbiYosys proofs of ordering, LLR count and progress (`make formal`)
   are not in CI yet.
-- The counters' saturation at 0xFFFFFFFF is not reached by any simulation,
-  because it needs at least 2^27 cycles. Those lines are excluded from the
-  coverage figure with that reason.
 - The `$isunknown` checks in the RTL assertions cannot fire under
   Verilator's two-state simulation. X propagation is not checked.
 - Several cover points are hit by only one test on its fixed seed (a
