@@ -11,25 +11,25 @@ module iol_top
     // Symbols in
     input  logic                             s_axis_sym_tvalid,
     output logic                             s_axis_sym_tready,
-    input  logic [Cfg.Lanes*LaneWidth-1:0]   s_axis_sym_tdata,
+    input  logic [  Cfg.Lanes*LaneWidth-1:0] s_axis_sym_tdata,
     input  logic [Cfg.Lanes*LaneWidth/8-1:0] s_axis_sym_tkeep,
     input  logic                             s_axis_sym_tlast,
-    input  logic [ProfileIndexWidth-1:0]     s_axis_sym_tuser,
+    input  logic [    ProfileIndexWidth-1:0] s_axis_sym_tuser,
 
     // Priors in
-    input  logic                          s_axis_prior_tvalid,
-    output logic                          s_axis_prior_tready,
-    input  logic [PriorBeatBytes*8-1:0]   s_axis_prior_tdata,
-    input  logic [PriorBeatBytes-1:0]     s_axis_prior_tkeep,
-    input  logic                          s_axis_prior_tlast,
+    input  logic                        s_axis_prior_tvalid,
+    output logic                        s_axis_prior_tready,
+    input  logic [PriorBeatBytes*8-1:0] s_axis_prior_tdata,
+    input  logic [  PriorBeatBytes-1:0] s_axis_prior_tkeep,
+    input  logic                        s_axis_prior_tlast,
 
     // LLRs out
-    output logic                                m_axis_llr_tvalid,
-    input  logic                                m_axis_llr_tready,
-    output logic [SlotLlrs*Cfg.LlrWidth-1:0]    m_axis_llr_tdata,
-    output logic [SlotLlrs*Cfg.LlrWidth/8-1:0]  m_axis_llr_tkeep,
-    output logic                                m_axis_llr_tlast,
-    output logic [ProfileIndexWidth-1:0]        m_axis_llr_tuser,
+    output logic                               m_axis_llr_tvalid,
+    input  logic                               m_axis_llr_tready,
+    output logic [  SlotLlrs*Cfg.LlrWidth-1:0] m_axis_llr_tdata,
+    output logic [SlotLlrs*Cfg.LlrWidth/8-1:0] m_axis_llr_tkeep,
+    output logic                               m_axis_llr_tlast,
+    output logic [      ProfileIndexWidth-1:0] m_axis_llr_tuser,
 
     // APB4
     input  logic                    psel,
@@ -37,8 +37,8 @@ module iol_top
     input  logic                    pwrite,
     input  logic [ApbAddrWidth-1:0] paddr,
     input  logic [ApbDataWidth-1:0] pwdata,
-    input  logic [3:0]              pstrb,
-    input  logic [2:0]              pprot,
+    input  logic [             3:0] pstrb,
+    input  logic [             2:0] pprot,
     output logic                    pready,
     output logic [ApbDataWidth-1:0] prdata,
     output logic                    pslverr,
@@ -242,7 +242,7 @@ module iol_top
   logic slot_result;
   logic [31:0] slot_credits;
 
-  assign slot_result = slot.tag.valid && slot.tag.pass_final;
+  assign slot_result  = slot.tag.valid && slot.tag.pass_final;
   assign slot_credits = (slot.tag.valid && slot.tag.pass == '0) ? 32'(slot.tag.credits) : 32'd0;
 
   // Track credits held outside the scheduler and the expected order tags
@@ -262,8 +262,13 @@ module iol_top
   credit_invariant :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       32'(u_sched.credit_q) + credits_out_q + slot_credits == OutFifoDepth)
-  else $error("iol_top: scheduler credits %0d plus %0d held elsewhere differ from %0d",
-              u_sched.credit_q, credits_out_q, OutFifoDepth);
+  else
+    $error(
+        "iol_top: scheduler credits %0d plus %0d held elsewhere differ from %0d",
+        u_sched.credit_q,
+        credits_out_q,
+        OutFifoDepth
+    );
 
   // Order tags at issue and at the fold output
   issue_order :
@@ -280,17 +285,25 @@ module iol_top
   llr_stable :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid
-      && $stable(m_axis_llr_tdata) && $stable(m_axis_llr_tkeep)
-      && $stable(m_axis_llr_tlast) && $stable(m_axis_llr_tuser));
+      && $stable(
+      m_axis_llr_tdata
+  ) && $stable(
+      m_axis_llr_tkeep
+  ) && $stable(
+      m_axis_llr_tlast
+  ) && $stable(
+      m_axis_llr_tuser
+  ));
 
   // APB response only in an access phase
   apb_response :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-      pready && psel && penable |-> !$isunknown(pslverr));
+      pready && psel && penable |-> !$isunknown(
+      pslverr
+  ));
 
   apb_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
-      psel && penable && pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) psel && penable && pslverr |-> pready);
 `endif
 
 endmodule

@@ -4,6 +4,7 @@
 Run from the repository root: python3 scripts/gen_levels.py
 """
 import math
+import subprocess
 
 POINT_FRAC = 20
 NORM_FRAC = 22
@@ -58,6 +59,8 @@ def main():
     out.append("endpackage")
     with open("rtl/iol_level_pkg.sv", "w", encoding="ascii") as handle:
         handle.write("\n".join(out) + "\n")
+    # Format the output as the rest of rtl/
+    subprocess.run(["verible-verilog-format", "--inplace", "rtl/iol_level_pkg.sv"], check=True)
     print(f"wrote {len(rows)} levels")
 
 

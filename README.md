@@ -77,11 +77,13 @@ full set.
 
 ## Known issues
 
-- `make synth` has not produced a timing report for the full default
-  design. The flat ABC technology mapping of the whole design ran for more
-  than 80 minutes on this machine without finishing, so the 533 MHz slow
-  corner timing of the complete block is not yet measured, and no path has
-  been pipelined on the strength of it.
+- `make synth` has not yet produced a timing report for the full default
+  design. One flat run reached the end of ABC technology mapping (about
+  2.7 million generic gates, 30 minutes of Yosys front end at 10.3 GB, then
+  105 minutes of ABC) but was stopped before the netlist was written, so
+  the 533 MHz slow-corner timing of the complete block is not measured and
+  no path has been pipelined on the strength of it. A complete flat run
+  needs about 2.5 hours and 13 GB on a quiet machine.
 - `make pnr` (layout at both corners) and the gate-level check of the
   synthesized netlist in Icarus are not built yet.
 - The SymbiYosys proofs of ordering, LLR count and progress (`make formal`)
