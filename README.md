@@ -86,8 +86,8 @@ full set.
   needs about 2.5 hours and 13 GB on a quiet machine.
 - `make pnr` (layout at both corners) and the gate-level check of the
   synthesized netlist in Icarus are not built yet.
-- The SymbiYosys proofs of ordering, LLR count and progress (`make formal`)
-  are not in CI yet.
+- The SymbiYosys proofs of ordering, LLR count and progress within a bound
+  are not built yet, so there is no `make formal`.
 - The `$isunknown` checks in the RTL assertions cannot fire under
   Verilator's two-state simulation. X propagation is not checked.
 - Several cover points are hit by only one test on its fixed seed (a
