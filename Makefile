@@ -176,5 +176,27 @@ format-check:
 	done; \
 	if [ $$status -eq 0 ]; then echo "format: PASS"; fi; exit $$status
 
+# Formal proofs with SymbiYosys. Each job file names its sources relative to
+# dv/formal, so sby runs there. Any task that is not proved fails the target.
+# TMPDIR is short because the abc engine can hang under a long one.
+FORMAL_JOBS := sched order post ingress
+FORMAL_BUILD := $(BUILD)/formal
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  echo "formal: $$job"; \
+	  start=$$SECONDS; \
+	  (cd dv/formal && TMPDIR=/tmp sby -f -j 2 --prefix $(CURDIR)/$(FORMAL_BUILD)/$$job $$job.sby) \
+	    > $(FORMAL_BUILD)/$$job.log 2>&1 || status=1; \
+	  grep -h "DONE (" $(FORMAL_BUILD)/$$job.log | sed 's/^SBY .*\/\([^/]*\)\] DONE/formal:   \1/' || true; \
+	  echo "formal:   $$job took $$((SECONDS - start)) s"; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "formal: FAIL, see $(FORMAL_BUILD)/<job>.log" >&2; \
+	else echo "formal: PASS"; fi; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,211 @@
+// Scheduler formal harness
+
+module iol_sched_formal
+  import iol_pkg::*;
+  import iol_formal_pkg::*;
+#(
+    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
+    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
+    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
+    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth,
+    parameter int unsigned GroupWaitMax = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Groups as the ingress offers them
+    input logic       group_valid_i,
+    input iol_group_t group_i,
+
+    // Credits as the post unit returns them
+    input logic [1:0] credit_return_i
+);
+
+  localparam iol_cfg_t Cfg = '{
+      Lanes: Lanes,
+      MaxQamLog2: MaxQamLog2,
+      TableDepth: TableDepth,
+      LlrWidth: LlrWidth,
+      Profiles: NumProfiles
+  };
+
+  localparam pass_table_t PassesLog2 = pass_table(Cfg);
+  localparam int unsigned CreditSumWidth = CreditWidth + 1;
+  localparam int unsigned AgeWidth = 4;
+
+  logic group_ready;
+  iol_slot_t slot;
+
+  iol_sched #(
+      .Cfg    (Cfg),
+      .group_t(iol_group_t),
+      .slot_t (iol_slot_t)
+  ) u_sched (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .group_valid_i  (group_valid_i),
+      .group_ready_o  (group_ready),
+      .group_i        (group_i),
+      .slot_o         (slot),
+      .credit_return_i(credit_return_i)
+  );
+
+  // Reset once at the start
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  // Constrain groups to what the ingress and the registers guarantee
+  iol_group_assume #(
+      .Cfg(Cfg)
+  ) u_group_assume (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .group_valid_i(group_valid_i),
+      .group_ready_i(group_ready),
+      .group_i      (group_i)
+  );
+
+  // Return no more credits than are held downstream
+  logic issue;
+  logic [1:0] issue_credits;
+  logic [CreditSumWidth-1:0] credits_out_q;
+
+  assign issue = group_valid_i && group_ready;
+  assign issue_credits = group_i.last ? 2'd2 : 2'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_out_q <= '0;
+    end else begin
+      credits_out_q <= credits_out_q + (issue ? CreditSumWidth'(issue_credits) : '0) -
+          CreditSumWidth'(credit_return_i);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (CreditSumWidth'(credit_return_i) <= credits_out_q);
+    end
+  end
+
+  // Follow the slots of each group
+  logic issue_q;
+  iol_group_t issued_q;
+  logic [SeqWidth-1:0] slot_count_q;
+  logic slot_more_q;
+  logic [1:0] slot_pass_q;
+  logic [SeqWidth-1:0] slot_seq_q;
+  logic [1:0] slot_passes_log2;
+  logic slot_last_pass;
+  logic [5:0] slot_llrs;
+  logic [AgeWidth-1:0] since_multi_q;
+
+  assign slot_passes_log2 = PassesLog2[mode_of(slot.tag.frame.profile)];
+  assign slot_last_pass = (slot.tag.pass == 2'((1 << slot_passes_log2) - 1));
+  assign slot_llrs = 6'(issued_q.sym_count) * 6'(issued_q.frame.profile.order_log2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= 1'b0;
+      issued_q <= '0;
+      slot_count_q <= '0;
+      slot_more_q <= 1'b0;
+      slot_pass_q <= '0;
+      slot_seq_q <= '0;
+      since_multi_q <= '1;
+    end else begin
+      issue_q <= issue;
+      if (issue) begin
+        issued_q <= group_i;
+      end
+      if (slot.tag.valid && slot.tag.pass == '0) begin
+        slot_count_q <= slot_count_q + 1'b1;
+      end
+      slot_more_q <= slot.tag.valid && !slot.tag.pass_final;
+      slot_pass_q <= slot.tag.pass;
+      slot_seq_q  <= slot.tag.seq;
+      if (slot.tag.valid && slot.tag.pass_final && slot.tag.pass_log2 != '0) begin
+        since_multi_q <= '0;
+      end else if (since_multi_q != '1) begin
+        since_multi_q <= since_multi_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      sched_one_slot_per_group : assert (issue_q == (slot.tag.valid && slot.tag.pass == '0));
+      sched_seq_consecutive : assert (!issue_q || slot.tag.seq == slot_count_q);
+      sched_seq_counted : assert (u_sched.seq_q == slot_count_q + SeqWidth'(issue_q));
+      sched_slot_fields :
+      assert (!issue_q || (slot.tag.first == issued_q.first &&
+          slot.tag.last == issued_q.last && slot.tag.frame == issued_q.frame &&
+          slot.tag.sym_count == issued_q.sym_count && slot.tag.prior == issued_q.prior &&
+          slot.sym == issued_q.sym));
+      sched_credits : assert (!slot.tag.valid || slot.tag.credits == (issued_q.last ? 2'd2 : 2'd1));
+      sched_pass_count :
+      assert (!slot.tag.valid || (slot.tag.pass_log2 == slot_passes_log2 &&
+          slot.tag.pass_final == slot_last_pass));
+      sched_pass_follows :
+      assert (!slot_more_q || (slot.tag.valid && !issue_q &&
+          slot.tag.pass == slot_pass_q + 1'b1 && slot.tag.seq == slot_seq_q));
+      sched_pass_preceded : assert (!(slot.tag.valid && slot.tag.pass != '0) || slot_more_q);
+      sched_llr_count :
+      assert (!slot.tag.valid || slot.tag.llr_count == (slot.tag.pass_final ? slot_llrs : '0));
+      sched_multi_gap :
+      assert (!(slot.tag.valid && slot.tag.pass_log2 == '0) ||
+          32'(since_multi_q) >= MultiPassExtra);
+    end
+  end
+
+  // Keep the credit count in step with the credits held downstream
+  always_comb begin
+    if (rst_ni) begin
+      sched_credit_balance :
+      assert (CreditSumWidth'(u_sched.credit_q) + credits_out_q == CreditSumWidth'(OutFifoDepth));
+      sched_issue_with_credits :
+      assert (!issue || CreditSumWidth'(u_sched.credit_q) >= CreditSumWidth'(issue_credits));
+    end
+  end
+
+  // Take an offered group in time while two credits are free
+  logic [AgeWidth-1:0] group_wait_q;
+  logic credit_short_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_wait_q   <= '0;
+      credit_short_q <= 1'b0;
+    end else if (group_valid_i && !group_ready) begin
+      group_wait_q   <= (group_wait_q != '1) ? group_wait_q + 1'b1 : group_wait_q;
+      credit_short_q <= credit_short_q || (u_sched.credit_q < CreditWidth'(2));
+    end else begin
+      group_wait_q   <= '0;
+      credit_short_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      sched_group_taken_in_time : assert (credit_short_q || 32'(group_wait_q) < GroupWaitMax);
+    end
+  end
+
+  // Reach the corners the proof is about
+  always_comb begin
+    if (rst_ni) begin
+      cover (slot.tag.valid && slot.tag.pass_log2 == '0 && 32'(since_multi_q) == MultiPassExtra);
+      cover (slot.tag.valid && slot.tag.pass == 2'd3);
+      cover (group_valid_i && !group_ready && u_sched.credit_q == '0);
+      cover (32'(group_wait_q) == GroupWaitMax - 1);
+    end
+  end
+
+endmodule

@@ -47,6 +47,7 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
 | `make builds` | the top-level regression on every build of the range set |
+| `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | planted one-line faults against their catching tests |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, the
@@ -86,8 +87,11 @@ full set.
   needs about 2.5 hours and 13 GB on a quiet machine.
 - `make pnr` (layout at both corners) and the gate-level check of the
   synthesized netlist in Icarus are not built yet.
-- The SymbiYosys proofs of ordering, LLR count and progress within a bound
-  are not built yet, so there is no `make formal`.
+- `make formal` (SymbiYosys proofs of ordering, credits, LLR count and
+  bounded progress, described in `doc/formal.rst`) is not yet part of
+  `make ci`. The ingress is proved at two lanes only, and no proof bounds
+  the scheduler's wait for returned credits, so progress from input to
+  output is only partly proved.
 - The `$isunknown` checks in the RTL assertions cannot fire under
   Verilator's two-state simulation. X propagation is not checked.
 - Several cover points are hit by only one test on its fixed seed (a
