@@ -47,11 +47,14 @@ SLANG_EXTRA ?=
 
 # Synthesis with the OpenROAD flow scripts
 FLOW_HOME ?=
+# SYN_TOP names a unit to synthesize alone with its default configuration.
+SYN_TOP ?= iol_top
 SYN_CONFIG := $(CURDIR)/syn/config.mk
-SYN_WORK := $(CURDIR)/$(BUILD)/syn
-SYN_RESULTS := $(SYN_WORK)/results/asap7/iol_top/base
-SYN_LOGS := $(SYN_WORK)/logs/asap7/iol_top/base
-ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_WORK)
+SYN_WORK := $(CURDIR)/$(BUILD)/syn/$(SYN_TOP)
+SYN_RESULTS := $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+SYN_LOGS := $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_WORK) \
+  DESIGN_NAME=$(SYN_TOP) DESIGN_NICKNAME=$(SYN_TOP)
 
 # Mutants of the given units, or of every unit in the table
 UNITS ?=
@@ -133,17 +136,17 @@ synth:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "synth: FLOW_HOME is not set" >&2; exit 1; fi
 	@mkdir -p $(SYN_WORK)
 	@rm -f $(SYN_WORK)/report.txt
-	@echo "synth: OpenROAD flow synthesis of iol_top for asap7"
+	@echo "synth: OpenROAD flow synthesis of $(SYN_TOP) for asap7"
 	TMPDIR=/tmp $(ORFS) synth
 	@echo "synth: OpenSTA at the slow corner"
 	TMPDIR=/tmp IOL_LIBS="$$($(ORFS) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  IOL_NETLIST=$(SYN_RESULTS)/1_2_yosys.v IOL_SDC=syn/constraint.sdc \
+	  IOL_TOP=$(SYN_TOP) IOL_NETLIST=$(SYN_RESULTS)/1_2_yosys.v IOL_SDC=syn/constraint.sdc \
 	  IOL_LOGS=$(SYN_LOGS) IOL_REPORT=$(SYN_WORK)/report.txt \
 	  sta -no_init -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYN_WORK)/sta.log
 	@for section in "Run time and memory" "Cells and area" "Worst slack" "Endpoints" "Worst paths"; do \
 	  grep -q "^== $$section" $(SYN_WORK)/report.txt || { echo "synth: FAIL, report lacks '$$section'" >&2; exit 1; }; \
 	done
-	@echo "synth: report in $(BUILD)/syn/report.txt"
+	@echo "synth: report in $(BUILD)/syn/$(SYN_TOP)/report.txt"
 
 # Run mutant rows against their catching tests
 mutants:

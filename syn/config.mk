@@ -13,6 +13,10 @@ export SDC_FILE = $(IOL_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Map with the one-round area script. The five-round speed script runs for
+# more than two hours on the flat default build.
+export ABC_AREA ?= 1
+
 # Map adders with the generic cells, not the platform adder map
 export ADDER_MAP_FILE :=
 

@@ -6,7 +6,8 @@ set input_min 40
 set output_max 375
 set output_min 20
 
-create_clock -name clk -period $clk_period [get_ports clk]
+# The top's clock port is clk and a unit's is clk_i
+create_clock -name clk -period $clk_period [get_ports -quiet {clk clk_i}]
 
 # Port delays
 set_input_delay -max $input_max -clock clk [all_inputs -no_clocks]

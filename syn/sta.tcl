@@ -1,6 +1,6 @@
 # Post-synthesis timing at the slow corner
 
-foreach name {IOL_LIBS IOL_NETLIST IOL_SDC IOL_LOGS IOL_REPORT} {
+foreach name {IOL_TOP IOL_LIBS IOL_NETLIST IOL_SDC IOL_LOGS IOL_REPORT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     error "sta: $name is not set"
   }
@@ -27,7 +27,8 @@ foreach lib $::env(IOL_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(IOL_NETLIST)
-link_design iol_top
+set top $::env(IOL_TOP)
+link_design $top
 read_sdc $::env(IOL_SDC)
 
 # Time data pins only. The synchronized reset is one unbuffered net until
@@ -35,7 +36,7 @@ read_sdc $::env(IOL_SDC)
 set sta_recovery_removal_checks_enabled 0
 
 set handle [open $report w]
-puts $handle "iol_top after synthesis, ASAP7 slow corner, clk period [format %.0f [get_property [get_clocks clk] period]] ps"
+puts $handle "$top after synthesis, ASAP7 slow corner, clk period [format %.0f [get_property [get_clocks clk] period]] ps"
 puts $handle "Ideal clock, no wire load, recovery and removal checks off"
 close $handle
 
