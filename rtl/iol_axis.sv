@@ -211,7 +211,6 @@ module iol_axis
   logic [BracketStage:0] square_d;
   logic [Slices-1:0] bracket_in_range;
   logic [Slices-1:0] metric_fits;
-  logic metric_known;
 
   // Track valid slots through the pipeline
   assign valid_d[0]  = slot_i.tag.valid;
@@ -240,8 +239,6 @@ module iol_axis
     assign metric_fits[i] = exact_metric[MetricWidth] == exact_metric[MetricWidth-1];
   end
 
-  assign metric_known = !$isunknown(metric_o);
-
   a_square_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       square_d[0] |-> slot_i.tag.height >= 1 && 32'(slot_i.tag.height) <= Heights
@@ -259,10 +256,6 @@ module iol_axis
   a_metric_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_d[MetricLatency-1] |-> &metric_fits)
   else $error("iol_axis: metric overflow");
-
-  a_metric_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_d[MetricLatency] |-> metric_known)
-  else $error("iol_axis: unknown metric for a valid slot");
 `endif
 
 endmodule

@@ -395,10 +395,8 @@ module iol_fold
 
 `ifndef SYNTHESIS
   logic llr_count_fits;
-  logic result_known;
 
   assign llr_count_fits = 32'(tag_i.llr_count) <= height_llrs(32'(tag_i.height));
-  assign result_known = !$isunknown(fold_o.tag.valid) && (!fold_o.tag.valid || !$isunknown(fold_o));
 
   // Check the pass sequence at the input
   property pass_follows_p;
@@ -438,10 +436,6 @@ module iol_fold
     @(posedge clk_i) disable iff (!rst_ni) !(single_valid && multi_valid);
   endproperty
 
-  property result_known_p;
-    @(posedge clk_i) disable iff (!rst_ni) result_known;
-  endproperty
-
   assert property (pass_follows_p)
   else $error("A pass did not follow the previous pass of its symbol.");
   assert property (pass_preceded_p)
@@ -454,8 +448,6 @@ module iol_fold
   else $error("A single-pass slot has a height or LLR count the fold cannot serve.");
   assert property (paths_apart_p)
   else $error("Single-pass and multi-pass results met in one cycle.");
-  assert property (result_known_p)
-  else $error("The fold result is unknown.");
 `endif
 
 endmodule

@@ -197,7 +197,6 @@ module iol_point
   logic [Points-1:0] norm_matches;
   logic [Points-1:0] bracket_in_range;
   logic [Points-1:0] metric_fits;
-  logic [Points-1:0] metric_known;
 
   // Track table slots and the units that serve their symbols
   assign check[0] = '{
@@ -235,7 +234,6 @@ module iol_point
         && g_unit[u].bracket_q >= -BracketLimit;
     assign metric_fits[u] = &g_unit[u].channel_product[ChannelWidth-1:KeptWidth-1]
         || ~|g_unit[u].channel_product[ChannelWidth-1:KeptWidth-1];
-    assign metric_known[u] = !$isunknown(metric_o[u]);
   end
 
   a_table_slot :
@@ -259,11 +257,6 @@ module iol_point
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (unit_busy[MetricLatency] & ~metric_fits) == '0)
   else $error("iol_point: metric overflow");
-
-  a_metric_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (unit_busy[MetricLatency] & ~metric_known) == '0)
-  else $error("iol_point: unknown metric for a busy unit");
 `endif
 
 endmodule

@@ -529,10 +529,6 @@ module iol_post
       m_llr_tvalid_o |-> (m_llr_tdata_o & ~out_data_valid_bits) == '0)
   else $error("iol_post: nonzero code beyond the valid LLRs");
 
-  result_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fold_result |-> !$isunknown(fold_i.tag))
-  else $error("iol_post: unknown tag on a result");
-
   result_final_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fold_result |-> 32'(fold_i.tag.pass) == (1 << fold_i.tag.pass_log2) - 1)

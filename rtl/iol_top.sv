@@ -295,13 +295,6 @@ module iol_top
       m_axis_llr_tuser
   ));
 
-  // APB response only in an access phase
-  apb_response :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
-      pready && psel && penable |-> !$isunknown(
-      pslverr
-  ));
-
   apb_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_sync_n) psel && penable && pslverr |-> pready);
 `endif

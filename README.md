@@ -92,8 +92,10 @@ full set.
   `make ci`. The ingress is proved at two lanes only, and no proof bounds
   the scheduler's wait for returned credits, so progress from input to
   output is only partly proved.
-- The `$isunknown` checks in the RTL assertions cannot fire under
-  Verilator's two-state simulation. X propagation is not checked.
+- X propagation is not checked in simulation. Verilator is two-state, so
+  the RTL carries no `$isunknown` assertions, and the check of control
+  outputs from X belongs to the gate-level run in Icarus, which is not built
+  yet.
 - Several cover points are hit by only one test on its fixed seed (a
   MATCH swap, a refused table write to a busy bank, a counter write racing
   an increment), and the two-beat push into the output FIFO is rare in the
