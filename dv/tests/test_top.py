@@ -90,6 +90,11 @@ CASES = [
     case("top_cover_corners", "status_clear_races_events", 122),
     case("top_cover_corners", "swap_request_at_frame_start", 123),
     case("top_cover_corners", "late_prior_tails", 124),
+    # Rare cases, many times each under backpressure
+    case("top_rare", "fifo_two_beat_push", 131),
+    case("top_rare", "match_swap_rounds", 132),
+    case("top_rare", "table_refused_busy_bank", 133),
+    case("top_rare", "counter_clear_races_count", 134),
 ]
 
 
