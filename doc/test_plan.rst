@@ -89,7 +89,9 @@ Features and their tests
    * - Table banks, swaps with and without MATCH, and refused table writes
      - ``tests/top_banks.py::swap_races``,
        ``tests/top_banks.py::match_swap``,
-       ``tests/top_regs.py::table_access``
+       ``tests/top_regs.py::table_access``,
+       ``tests/top_rare.py::match_swap_rounds``,
+       ``tests/top_rare.py::table_refused_busy_bank``
    * - Register map, reset values, profile legality and access errors
      - ``tests/top_regs.py::reset_values``,
        ``tests/top_regs.py::profile_values``,
@@ -99,7 +101,8 @@ Features and their tests
        writes and saturation
      - ``tests/top_counters.py::status_and_irq``,
        ``tests/top_counters.py::counters_clear_and_count``,
-       ``tests/top_counters.py::counters_saturate``
+       ``tests/top_counters.py::counters_saturate``,
+       ``tests/top_rare.py::counter_clear_races_count``
    * - Requests in one cycle: a PROFILE write, a SWAP request or a table
        write against a frame start, a STATUS event against its clear, a
        counter increment against a counter write
@@ -107,7 +110,8 @@ Features and their tests
        ``tests/top_banks.py::swap_races``,
        ``tests/top_cover_corners.py::swap_request_at_frame_start``,
        ``tests/top_cover_corners.py::status_clear_races_events``,
-       ``tests/top_counters.py::counters_clear_and_count``
+       ``tests/top_counters.py::counters_clear_and_count``,
+       ``tests/top_rare.py::counter_clear_races_count``
    * - Reset in mid traffic, ports held during reset, and an access in the
        first cycle after it
      - ``tests/top_reset.py::reset_mid_traffic``,
@@ -183,17 +187,20 @@ holds a cover point that this table does not list.
      - A swap applies between frames
      - ``tests/top_regs.py::profile_values_after_swap``,
        ``tests/top_table.py::mode_switching``,
-       ``tests/top_perf.py::table_rates``
+       ``tests/top_perf.py::table_rates``,
+       ``tests/top_rare.py::table_refused_busy_bank``
    * - ``iol_ingress.c_swap_at_frame``
      - A swap without MATCH applies at a frame start
      - ``tests/top_banks.py::swap_races``,
        ``tests/top_cover_corners.py::swap_request_at_frame_start``
    * - ``iol_ingress.c_swap_at_match``
      - A MATCH swap applies at a frame of its profile
-     - ``tests/top_banks.py::match_swap``
+     - ``tests/top_banks.py::match_swap``,
+       ``tests/top_rare.py::match_swap_rounds``
    * - ``iol_ingress.c_match_skipped``
      - A frame of another profile starts while a MATCH swap is pending
-     - ``tests/top_banks.py::match_swap``
+     - ``tests/top_banks.py::match_swap``,
+       ``tests/top_rare.py::match_swap_rounds``
    * - ``iol_prior_gearbox.c_prior_short``
      - PRIOR_SHORT, ``tlast`` before the frame's last prior
      - ``tests/top_priors.py::prior_frame_shapes``
@@ -235,11 +242,13 @@ holds a cover point that this table does not list.
      - Two beats enter the output FIFO in one cycle
      - ``tests/top_table.py::mode_switching``,
        ``tests/top_priors.py::prior_frame_shapes``,
-       ``tests/top_square.py::square_256qam``
+       ``tests/top_square.py::square_256qam``,
+       ``tests/top_rare.py::fifo_two_beat_push``
    * - ``iol_post.c_bypass_and_push``
      - One beat bypasses the FIFO while the second is pushed
      - ``tests/top_formats.py::format_options``,
-       ``tests/top_table.py::mode_switching``
+       ``tests/top_table.py::mode_switching``,
+       ``tests/top_rare.py::fifo_two_beat_push``
    * - ``iol_post.c_all_credits_held``
      - The output FIFO and register hold a beat for every credit
      - ``tests/top_cover_corners.py::output_stall_holds_every_credit``
@@ -251,16 +260,19 @@ holds a cover point that this table does not list.
      - ``tests/top_banks.py::swap_races``
    * - ``iol_regs.c_table_refused_busy``
      - A table write to the inactive bank is refused while that bank is busy
-     - ``tests/top_banks.py::swap_races``
+     - ``tests/top_banks.py::swap_races``,
+       ``tests/top_rare.py::table_refused_busy_bank``
    * - ``iol_regs.c_table_refused_pending``
      - A table write is refused while a swap is pending
-     - ``tests/top_banks.py::swap_races``, ``tests/top_banks.py::match_swap``
+     - ``tests/top_banks.py::swap_races``, ``tests/top_banks.py::match_swap``,
+       ``tests/top_rare.py::match_swap_rounds``
    * - ``iol_regs.c_swap_refused``
      - A SWAP request is refused while one is pending
      - ``tests/top_banks.py::match_swap``
    * - ``iol_regs.c_old_bank_busy``
      - PENDING is held after a swap because the old bank is busy
-     - ``tests/top_banks.py::swap_races``
+     - ``tests/top_banks.py::swap_races``,
+       ``tests/top_rare.py::table_refused_busy_bank``
    * - ``iol_regs.c_profile_write_at_bind``
      - A PROFILE write lands in the cycle a frame binds
      - ``tests/top_frames.py::profile_write_races``
@@ -272,7 +284,87 @@ holds a cover point that this table does not list.
      - ``tests/top_cover_corners.py::status_clear_races_events``
    * - ``iol_regs.c_counter_write_and_count``
      - A counter write in a cycle with an increment
-     - ``tests/top_counters.py::counters_clear_and_count``
+     - ``tests/top_counters.py::counters_clear_and_count``,
+       ``tests/top_rare.py::counter_clear_races_count``
+
+Rare cases
+----------
+
+Five cover points mark cases that ordinary traffic reaches only now and
+then. The tests of ``tests/top_rare.py`` reach each of them many times with
+random output backpressure, score every LLR beat bit-exactly against the
+model, and count their cases from the ports or from the model, never from
+the RTL. A test fails when its count falls below the minimum below.
+
+``fifo_two_beat_push`` sends 150 frames of 64-, 1024- and 4096-QAM, with
+and without priors, and draws most frame lengths so that the frame's last
+slot completes one LLR beat and flushes the next. Such a slot enters the
+output FIFO as two beats, or as one beat that bypasses an empty FIFO and
+one that is pushed, so the two cover points together count every such
+frame.
+
+``match_swap_rounds`` runs 30 rounds. Each loads the inactive bank,
+requests a MATCH swap for a random profile while frames of the other
+profiles run, and then sends a frame of that profile. BANK must keep the
+old ACTIVE and PENDING until a matching frame has started, and show the
+other bank afterwards.
+
+``table_refused_busy_bank`` runs 12 rounds. Each holds the output until
+one-beat table frames back up into the ingress, requests a swap, and then
+writes the old bank eight times while its frames wait for credits. A write
+counts when the BANK reads just before and after it both show the other
+bank active and this bank busy, and it must get PSLVERR. Once the traffic
+has drained, every refused entry must read back as loaded, and later frames
+on that bank are scored with the table as loaded.
+
+``counter_clear_races_count`` writes LLR_COUNT or FRAME_COUNT 160 times
+while 256-QAM frames of one or two beats leave. After each write it holds
+the output and reads the counter, which must equal exactly the LLRs (or
+the beats with ``tlast``) handed over from the cycle before the write's
+access phase on. A write counts as a race when that cycle holds a
+handshake, or a beat with ``tlast`` for FRAME_COUNT. SAT_COUNT is not
+raced, because the specification times its count to the post unit rather
+than to a port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 10 10 20
+
+   * - Test
+     - Counted case
+     - Minimum
+     - Count
+     - Cover point hits
+   * - ``fifo_two_beat_push``
+     - frames whose last slot spans two output beats
+     - 100
+     - 137
+     - ``c_fifo_two_beats`` 111, ``c_bypass_and_push`` 26
+   * - ``match_swap_rounds``
+     - MATCH swaps taken
+     - 30
+     - 30
+     - ``c_swap_at_match`` 30
+   * - ``match_swap_rounds``
+     - frames of other profiles started while a MATCH swap waits
+     - 60
+     - 86
+     - ``c_match_skipped`` 86
+   * - ``table_refused_busy_bank``
+     - refused writes to the inactive busy bank
+     - 60
+     - 96
+     - ``c_table_refused_busy`` 96
+   * - ``counter_clear_races_count``
+     - racing writes to LLR_COUNT and FRAME_COUNT
+     - 15 each
+     - 68 and 44
+     - ``c_counter_write_and_count`` 112
+
+The counts were measured on the default build with
+``IOL_COVERAGE=1 python3 -m pytest -v dv/tests/test_top.py -k top_rare``,
+which runs these tests on the seeds and coverage build of ``make coverage``.
+The hits are read from each run's ``coverage.dat``.
 
 Code coverage
 -------------
