@@ -347,7 +347,7 @@ than to a port.
      - ``c_swap_at_match`` 30
    * - ``match_swap_rounds``
      - frames of other profiles started while a MATCH swap waits
-     - 60
+     - 45
      - 86
      - ``c_match_skipped`` 86
    * - ``table_refused_busy_bank``

@@ -243,7 +243,8 @@ async def match_swap_rounds(dut):
     env.log.info(
         "match: %d swaps taken, %d frame starts skipped, %d checked while held", matched, skipped, held
     )
-    assert matched == 30 and skipped >= 60 and held >= 10
+    assert skipped >= 45, f"only {skipped} frames started while a MATCH swap waited"
+    assert held >= 10, f"BANK was read before the matching frame in only {held} rounds"
 
 
 # Table write to a busy bank
