@@ -475,8 +475,10 @@ STATUS and IRQ_ENABLE
 Writing 1 clears a STATUS bit. A write of any value to a counter clears
 it. LLR_COUNT and FRAME_COUNT count ``m_axis_llr`` handshakes one cycle
 after they happen, and SAT_COUNT counts saturated LLRs one cycle after the
-post unit forms them, which is before they reach the output FIFO. ``irq`` is high while any STATUS bit is set
-together with its IRQ_ENABLE bit.
+post unit forms them, which is before they reach the output FIFO. A write
+to LLR_COUNT or FRAME_COUNT whose access phase is in cycle W leaves the
+counter holding exactly the handshakes of cycle W-1 and later. ``irq`` is
+high while any STATUS bit is set together with its IRQ_ENABLE bit.
 
 PROFILE[n]
 ~~~~~~~~~~
@@ -535,7 +537,11 @@ Tables and swapping
 Each frame binds the active bank when its first beat is accepted, and all
 its slots read that bank. Software loads a table into the inactive bank and
 then writes SWAP.REQUEST. Without MATCH the swap applies at the next frame
-start, or at once when no frame is in progress in the ingress. With MATCH
+start, or at once when no frame is in progress in the ingress. A frame is
+in progress there from the acceptance of its first beat to the acceptance
+of its beat with ``tlast``, so a swap requested after that applies at once
+even while slots of accepted frames wait for credits, and the old bank stays
+busy until they have read the table. With MATCH
 it applies only at the first frame start whose profile index equals
 SWAP.PROFILE, which lets software queue a swap for a known frame. When the
 swap applies, ACTIVE flips and VALID is set. PENDING stays set until the
