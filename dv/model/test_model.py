@@ -5,7 +5,7 @@ import math
 import numpy as np
 import pytest
 
-from iol_model import constellations, double, fixed, measure, numerics, regs, stream
+from iol_model import channel, constellations, double, fixed, measure, numerics, regs, stream
 from iol_model.config import Cfg, Profile, profile_word_legal, reset_profile
 
 RNG_SEED = 20261220
@@ -347,6 +347,166 @@ def test_awgn_is_reproducible_and_quantized():
     assert np.all(first.w == round(16 * 10.0))
     far = measure.awgn(points, 1000, -30.0, 6)
     assert far.z_i.max() == 32767 and far.z_i.min() == -32768
+
+
+# Fading channel and equalizer
+
+
+def binomial_margin(probability, count, sigmas=5.0):
+    return sigmas * math.sqrt(probability * (1.0 - probability) / count) + 1.0 / count
+
+
+def expected_z_clip_share(points, n0, steps=20000):
+    """Share of equalized symbols whose z_I or z_Q leaves the port range, by integration over |h|^2."""
+    # Take |h|^2 at the midpoints of its exponential distribution
+    power = -np.log1p(-(np.arange(steps) + 0.5) / steps)
+    sigma = np.sqrt(n0 / (2.0 * power))
+    high = (measure.Z_LIMIT - 0.5) / (1 << double.Z_FRAC)
+    low = -(measure.Z_LIMIT + 0.5) / (1 << double.Z_FRAC)
+
+    def tail(distance):
+        return np.array([0.5 * math.erfc(x) for x in distance / (sigma * math.sqrt(2.0))])
+
+    share = 0.0
+    for point in points:
+        inside_i = 1.0 - tail(high - point.real) - tail(point.real - low)
+        inside_q = 1.0 - tail(high - point.imag) - tail(point.imag - low)
+        share += np.mean(1.0 - inside_i * inside_q)
+    return share / len(points)
+
+
+def test_fading_gain_power_and_distribution():
+    print("checking mean |h|^2 and the exponential law of |h|^2 for independent gains")
+    count = 200000
+    power = np.abs(channel.gains(np.random.default_rng(RNG_SEED + 40), count)) ** 2
+    assert abs(power.mean() - 1.0) < 5.0 / math.sqrt(count)
+    for level in (0.01, 0.1, 1.0, 3.0):
+        share = np.mean(power < level)
+        expected = 1.0 - math.exp(-level)
+        assert abs(share - expected) < binomial_margin(expected, count), (level, share, expected)
+
+
+def test_slow_fading_power_and_coherence():
+    coherence = 100
+    print(f"checking the Gauss-Markov gain at a coherence of {coherence} symbols")
+    count = 400000
+    gain = channel.gains(np.random.default_rng(RNG_SEED + 41), count, coherence)
+    power = np.abs(gain) ** 2
+
+    # The power of h is correlated over about 1/(1 - rho) symbols
+    rho = channel.correlation(coherence)
+    spread = (1.0 + rho * rho) / (1.0 - rho * rho)
+    assert abs(power.mean() - 1.0) < 4.0 * math.sqrt(spread / count), power.mean()
+    assert abs(power[0] - 1.0) < 10.0
+
+    lag = np.mean(gain[coherence:] * np.conj(gain[:-coherence])) / power.mean()
+    assert abs(lag - 0.5) < 0.05, lag
+    step = np.mean(gain[1:] * np.conj(gain[:-1])) / power.mean()
+    assert abs(step - rho) < 0.01, step
+
+    # Neighbouring symbols stay close, unlike independent gains
+    assert np.mean(np.abs(np.diff(gain)) ** 2) < 0.05
+
+
+def test_equalizer_quantization_on_chosen_points():
+    print("checking z, w and the clip flags of the equalizer on chosen points")
+    n0_at_top = 1.0 / 65535.9375
+    # y, h, N0, z_I code, z_Q code, w code, z clipped, w clipped
+    cases = [
+        (0.5 - 0.25j, 1.0, 0.1, 2048, -1024, 160, False, False),
+        (1.0 + 0.5j, 0.5j, 1.0, 4096, -8192, 4, False, False),
+        (-1.5 + 3.0j, -2.0, 0.25, 3072, -6144, 256, False, False),
+        (0.3 + 0.4j, 0.6 - 0.8j, 0.05, -573, 1966, 320, False, False),
+        (0.1, 0.01, 1.0, 32767, 0, 0, True, False),
+        (-0.1j, 0.01, 1.0, 0, -32768, 0, True, False),
+        (7.9998 - 7.9999j, 1.0, n0_at_top, 32767, -32768, (1 << 20) - 1, False, False),
+        (-8.0002 + 7.99995j, 1.0, 1.0 / 65536.0, -32768, 32767, (1 << 20) - 1, True, True),
+        (1.0, 1.0, 1e-6, 4096, 0, (1 << 20) - 1, False, True),
+        (3.0 - 2.0j, 0.0, 1.0, 0, 0, 0, False, False),
+        (1.0, 1.0, 20.0, 4096, 0, 1, False, False),
+    ]
+    received, gain, n0 = (np.array(column) for column in list(zip(*cases))[:3])
+    labels = np.arange(len(cases))
+    for number, case in enumerate(cases):
+        result = channel.equalize(labels[number : number + 1], received[number : number + 1],
+                                  gain[number : number + 1], n0[number])
+        got = (int(result.z_i[0]), int(result.z_q[0]), int(result.w[0]),
+               bool(result.z_clipped[0]), bool(result.w_clipped[0]))
+        assert got == case[3:], (number, got, case[3:])
+
+
+def test_equalizer_clip_counts_match_theory():
+    points = constellations.square_qam(2)
+    count = 200000
+
+    # Far z after deep fades at low Es/N0
+    n0 = 1.0
+    faded = channel.rayleigh(points, count, 0.0, RNG_SEED + 42)
+    expected = expected_z_clip_share(points, n0)
+    print(f"z clipped at 0 dB: {faded.z_clip_count} of {count}, expected share {expected:.5f}")
+    assert abs(faded.z_clip_count / count - expected) < binomial_margin(expected, count)
+    assert faded.w_clip_count == 0
+    clipped = faded.z_clipped
+    assert np.all(np.isin(faded.z_i[clipped], (-32768, 32767)) | np.isin(faded.z_q[clipped], (-32768, 32767)))
+
+    # w above its range at high Es/N0
+    n0 = 10.0 ** -4.5
+    strong = channel.rayleigh(points, count, 45.0, RNG_SEED + 43)
+    expected = math.exp(-(measure.W_LIMIT + 0.5) * n0 / (1 << double.W_FRAC))
+    print(f"w clipped at 45 dB: {strong.w_clip_count} of {count}, expected share {expected:.5f}")
+    assert abs(strong.w_clip_count / count - expected) < binomial_margin(expected, count)
+    assert np.array_equal(strong.w_clipped, strong.w == measure.W_LIMIT)
+    assert strong.z_clip_count == 0
+
+
+def test_equalizer_w_distribution():
+    count = 100000
+    n0 = 0.01
+    faded = channel.rayleigh(constellations.square_qam(4), count, 20.0, RNG_SEED + 44)
+    print("checking the w codes at 20 dB against the exponential law of |h|^2")
+    for code in (0, 16, 160, 1600, 4800):
+        share = np.mean(faded.w <= code)
+        expected = 1.0 - math.exp(-(code + 0.5) * n0 / (1 << double.W_FRAC))
+        assert abs(share - expected) < binomial_margin(expected, count), (code, share, expected)
+
+    # Zero w codes at 0 dB, which give all-zero LLRs
+    weak = channel.rayleigh(constellations.square_qam(4), count, 0.0, RNG_SEED + 45)
+    expected = 1.0 - math.exp(-0.5 / (1 << double.W_FRAC))
+    share = np.mean(weak.w == 0)
+    print(f"w = 0 at 0 dB: share {share:.5f}, expected {expected:.5f}")
+    assert abs(share - expected) < binomial_margin(expected, count)
+
+
+def test_fading_is_reproducible():
+    points = constellations.square_qam(6)
+    for source in (channel.rayleigh, channel.slow_rayleigh(50)):
+        first = source(points, 500, 15.0, 9)
+        second = source(points, 500, 15.0, 9)
+        other = source(points, 500, 15.0, 10)
+        for name in ("labels", "z_i", "z_q", "w", "z_clipped", "w_clipped"):
+            assert np.array_equal(getattr(first, name), getattr(second, name)), name
+        assert not np.array_equal(first.w, other.w)
+
+
+def test_fixed_against_double_on_fading():
+    print("checking 4096-QAM and 16-PSK on fading inputs against the double model with priors")
+    rng = np.random.default_rng(RNG_SEED + 46)
+    for name, order, table in (("4096qam", 12, False), ("16psk", 4, True)):
+        points = constellations.quantize_table(constellations.named(name)) if table else None
+        total = None
+        for es_n0_db in (0.0, 15.0, 30.0, 45.0):
+            faded = channel.rayleigh(measure.profile_points(Profile(order=order, table=table), points),
+                                     1000, es_n0_db, int(rng.integers(1 << 30)))
+            priors = rng.integers(-128, 128, (1000, order))
+            for extrinsic in (False, True):
+                profile = Profile(order=order, table=table, iterative=True, extrinsic=extrinsic,
+                                  shift_in=-3, shift_out=-2)
+                result = fixed.demap(profile, faded.z_i, faded.z_q, faded.w, priors, points)
+                exact = double.demap(profile, faded.z_i, faded.z_q, faded.w, priors, points)
+                figures = measure.accuracy(result.code, result.saturated, exact, profile.shift_out)
+                total = figures if total is None else total.merge(figures)
+        print(f"  {name}: {total.fraction_within_one:.5f} within 1 LSB, worst {total.worst:.2f} LSB")
+        assert total.passes()
 
 
 def test_constellations_have_unit_energy():

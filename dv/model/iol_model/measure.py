@@ -28,6 +28,36 @@ class Channel:
     z_i: np.ndarray
     z_q: np.ndarray
     w: np.ndarray
+    z_clipped: np.ndarray = None
+    w_clipped: np.ndarray = None
+
+    @property
+    def z_clip_count(self):
+        return int(np.count_nonzero(self.z_clipped))
+
+    @property
+    def w_clip_count(self):
+        return int(np.count_nonzero(self.w_clipped))
+
+
+def quantized_channel(labels, z, w):
+    """Channel of z and w quantized to the port formats, with the symbols that saturated."""
+    z = np.asarray(z, dtype=np.complex128)
+    w = np.asarray(w, dtype=np.float64)
+
+    # Flag codes beyond the port ranges before they are clipped
+    raw = np.round(np.stack([z.real, z.imag]) * (1 << double.Z_FRAC))
+    z_clipped = np.any((raw < -Z_LIMIT) | (raw > Z_LIMIT - 1), axis=0)
+    w_clipped = np.round(w * (1 << double.W_FRAC)) > W_LIMIT
+
+    return Channel(
+        labels,
+        quantize_z(z.real),
+        quantize_z(z.imag),
+        quantize_w(w),
+        z_clipped,
+        w_clipped,
+    )
 
 
 def awgn(points, count, es_n0_db, seed):
@@ -38,8 +68,7 @@ def awgn(points, count, es_n0_db, seed):
     n0 = 10.0 ** (-es_n0_db / 10.0)
     noise = rng.standard_normal((count, 2)) * math.sqrt(n0 / 2.0)
     received = points[labels] + noise[:, 0] + 1j * noise[:, 1]
-    w = np.full(count, 1.0 / n0)
-    return Channel(labels, quantize_z(received.real), quantize_z(received.imag), quantize_w(w))
+    return quantized_channel(labels, received, np.full(count, 1.0 / n0))
 
 
 def profile_points(profile, table=None):
@@ -119,6 +148,8 @@ class Point:
     gmi_hardware: float
     gmi_max_log: float
     gmi_rounded: float = float("nan")
+    z_clipped: int = 0
+    w_clipped: int = 0
 
     @property
     def gmi_loss(self):
@@ -143,9 +174,13 @@ def evaluate(
     frac=None,
     maxstar_table=None,
     with_max_log=False,
+    source=awgn,
 ):
-    """Accuracy and GMI of the bit-exact model against the double model at one point."""
-    channel = awgn(profile_points(profile, table), count, es_n0_db, seed)
+    """Accuracy and GMI of the bit-exact model against the double model at one point.
+
+    source(points, count, es_n0_db, seed) draws the channel, AWGN by default.
+    """
+    channel = source(profile_points(profile, table), count, es_n0_db, seed)
     result = fixed.demap(
         profile,
         channel.z_i,
@@ -168,4 +203,13 @@ def evaluate(
             profile, channel.z_i, channel.z_q, channel.w, table=table, exact=False
         )
         gmi_max_log = gmi(approx, channel.labels, profile.order)
-    return Point(es_n0_db, figures, gmi_exact, gmi_hardware, gmi_max_log, gmi_rounded)
+    return Point(
+        es_n0_db,
+        figures,
+        gmi_exact,
+        gmi_hardware,
+        gmi_max_log,
+        gmi_rounded,
+        channel.z_clip_count,
+        channel.w_clip_count,
+    )
