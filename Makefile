@@ -59,6 +59,12 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) 
 # Mutants of the given units, or of every unit in the table
 UNITS ?=
 
+# Channels of the error study (awgn, fading), all of them if empty
+STUDY_CHANNELS ?=
+
+# pytest -k expression that picks a subset of the targets, such as fading
+TARGETS_FILTER ?=
+
 .PHONY: help setup ci lint elab test coverage synth mutants mutants-ci format-check clean targets builds error-study
 
 help:
@@ -69,9 +75,9 @@ help:
 	@echo "  elab          Yosys elaboration checks of iol_top"
 	@echo "  test          cocotb tests under dv/"
 	@echo "  coverage      line, branch and cover-point coverage of the RTL"
-	@echo "  targets       accuracy and GMI targets on the RTL, full set"
+	@echo "  targets       accuracy and GMI targets on the RTL, full set (TARGETS_FILTER picks cases)"
 	@echo "  builds        top-level regression on every build of the range set"
-	@echo "  error-study   accuracy and GMI study on the bit-exact model"
+	@echo "  error-study   accuracy and GMI study on the bit-exact model (STUDY_CHANNELS=awgn fading)"
 	@echo "  synth         ASAP7 synthesis and slow-corner timing at 533 MHz"
 	@echo "  mutants       mutant rows of UNITS (all units if empty)"
 	@echo "  format-check  verible-verilog-format --verify on rtl/"
@@ -162,7 +168,8 @@ mutants-ci:
 # Measure the accuracy and GMI targets on the RTL, full set
 targets:
 	@echo "targets: accuracy and GMI on the RTL"
-	IOL_BUILD_JOBS=2 $(PYTHON) -m pytest -v -o cache_dir=$(BUILD)/pytest_cache dv/tests/full_targets.py
+	IOL_BUILD_JOBS=2 $(PYTHON) -m pytest -v -o cache_dir=$(BUILD)/pytest_cache dv/tests/full_targets.py \
+	  $(if $(strip $(TARGETS_FILTER)),-k '$(TARGETS_FILTER)')
 
 # Run the top-level regression on every build of the range set
 builds:
@@ -171,7 +178,7 @@ builds:
 
 # Measure the accuracy and GMI targets on the bit-exact model
 error-study:
-	$(PYTHON) dv/model/error_study.py
+	$(PYTHON) dv/model/error_study.py $(addprefix --channel ,$(STUDY_CHANNELS))
 
 format-check:
 	@status=0; for file in $(wildcard rtl/*.sv); do \

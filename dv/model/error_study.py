@@ -14,7 +14,7 @@ import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from iol_model import constellations, measure, numerics  # noqa: E402
+from iol_model import channel, constellations, measure, numerics  # noqa: E402
 from iol_model.config import Profile  # noqa: E402
 
 SYMBOLS = 10000
@@ -34,6 +34,25 @@ GMI_POINTS = {
     "8-PSK": (4, 7, 10),
     "16-PSK": (7, 11, 15),
     "64-APSK": (10, 14, 18),
+}
+
+# The same for flat Rayleigh fading at average Es/N0, a fresh h per symbol
+FADING_GMI_POINTS = {
+    "QPSK": (3, 8, 13),
+    "16-QAM": (9, 14, 19),
+    "64-QAM": (13, 18, 24),
+    "256-QAM": (17, 23, 30),
+    "1024-QAM": (21, 27, 34),
+    "4096-QAM": (25, 32, 39),
+    "8-PSK": (7, 12, 17),
+    "16-PSK": (10, 16, 22),
+    "64-APSK": (13, 19, 25),
+}
+
+# Source, GMI points and seed purposes of each channel
+CHANNELS = {
+    "awgn": (measure.awgn, GMI_POINTS, (1, 2)),
+    "fading": (channel.rayleigh, FADING_GMI_POINTS, (3, 4)),
 }
 
 
@@ -147,7 +166,9 @@ def print_table(table, frac):
 # Acceptance figures
 
 
-def run_study(frac, table):
+def run_study(frac, table, channel_name):
+    source, gmi_points, purposes = CHANNELS[channel_name]
+    print(f"channel: {channel_name}", flush=True)
     failed = False
     accuracy_rows = []
     gmi_rows = []
@@ -156,21 +177,24 @@ def run_study(frac, table):
         total = None
         low = None
         for es_n0_db in ACCURACY_POINTS:
-            point = measure.evaluate(profile, es_n0_db, SYMBOLS, seed_of(index, es_n0_db, 1),
-                                     codes, 8, frac, table)
+            point = measure.evaluate(profile, es_n0_db, SYMBOLS,
+                                     seed_of(index, es_n0_db, purposes[0]),
+                                     codes, 8, frac, table, source=source)
             total = point.accuracy if total is None else total.merge(point.accuracy)
             if es_n0_db <= LOW_SNR_DB:
                 low = point.accuracy if low is None else low.merge(point.accuracy)
             print(f"  {name} {es_n0_db:2d} dB: {point.accuracy.fraction_within_one:.5%} within"
-                  f" 1 LSB, worst {point.accuracy.worst:.3f} LSB", flush=True)
+                  f" 1 LSB, worst {point.accuracy.worst:.3f} LSB, clipped z {point.z_clipped},"
+                  f" w {point.w_clipped} of {SYMBOLS}", flush=True)
         accuracy_rows.append((name, total))
         if profile.order == 12:
             accuracy_rows.append((f"{name} to {LOW_SNR_DB} dB", low))
         failed |= not total.passes()
 
-        for es_n0_db in GMI_POINTS[name]:
-            point = measure.evaluate(profile, es_n0_db, SYMBOLS, seed_of(index, es_n0_db, 2),
-                                     codes, 8, frac, table, with_max_log=True)
+        for es_n0_db in gmi_points[name]:
+            point = measure.evaluate(profile, es_n0_db, SYMBOLS,
+                                     seed_of(index, es_n0_db, purposes[1]),
+                                     codes, 8, frac, table, with_max_log=True, source=source)
             share = point.gmi_exact / profile.order
             in_range = 0.5 <= share <= 0.95
             gmi_rows.append((name, point, share))
@@ -182,7 +206,8 @@ def run_study(frac, table):
         print(f"{name} done in {time.time() - start:.1f} s", flush=True)
 
     print()
-    print("Accuracy, 8-bit LLRs, LSB 1/4, Es/N0 0 to 45 dB in 3 dB steps")
+    print(f"Accuracy on the {channel_name} channel, 8-bit LLRs, LSB 1/4,"
+          " Es/N0 0 to 45 dB in 3 dB steps")
     print(f"  {'constellation':20s} {'unsaturated':>11s} {'within 1 LSB':>13s}"
           f" {'worst LSB':>9s} {'beyond 2':>8s} {'saturated':>9s} {'sign errors':>11s}")
     for name, total in accuracy_rows:
@@ -190,7 +215,7 @@ def run_study(frac, table):
               f" {total.worst:9.3f} {total.beyond_two:8d} {total.saturated:9d}"
               f" {total.sign_errors:11d}")
     print()
-    print("GMI in bits per symbol")
+    print(f"GMI on the {channel_name} channel in bits per symbol")
     print(f"  {'constellation':14s} {'Es/N0':>5s} {'exact':>8s} {'share':>6s}"
           f" {'loss':>8s} {'rounding':>8s} {'max-log loss':>12s}")
     for name, point, share in gmi_rows:
@@ -203,6 +228,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--search", action="store_true",
                         help="also search the minimax table for F = 5 to 7")
+    parser.add_argument("--channel", choices=sorted(CHANNELS), action="append",
+                        help="channel to study, repeatable (default: every channel)")
     args = parser.parse_args()
 
     frac = numerics.METRIC_FRAC
@@ -218,7 +245,10 @@ def main():
     print("table in use")
     print_table(table, frac)
     print(f"max* correction at d = 0: {table.lut[0]} LSB, ln 2 = {math.log(2) * 2**frac:.2f} LSB")
-    failed = run_study(frac, table)
+    failed = False
+    for channel_name in args.channel or list(CHANNELS):
+        print()
+        failed |= run_study(frac, table, channel_name)
     print()
     print("targets missed" if failed else "every target met")
     return 1 if failed else 0

@@ -42,8 +42,8 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make lint` | Verilator `-Wall` and slang on every build in the list |
 | `make elab` | Yosys reads the design and checks for latches, loops and undriven nets |
 | `make test` | model checks, the fold unit testbench and the top-level cocotb tests |
-| `make targets` | the full accuracy and GMI measurement on the RTL |
-| `make error-study` | the accuracy and GMI study on the bit-exact model |
+| `make targets` | the full accuracy and GMI measurement on the RTL, AWGN and Rayleigh fading (`TARGETS_FILTER=fading` runs the fading cases only) |
+| `make error-study` | the accuracy and GMI study on the bit-exact model, AWGN and Rayleigh fading (`STUDY_CHANNELS=fading` runs one channel) |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
 | `make builds` | the top-level regression on every build of the range set |
