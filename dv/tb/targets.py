@@ -16,16 +16,17 @@ def full_run():
     return os.environ.get("IOL_TARGETS", "ci") == "full"
 
 
-def gmi_points(profile, points, seed, table=None, count=4000, step=0.5):
+def gmi_points(profile, points, seed, table=None, count=4000, step=0.5, source=measure.awgn):
     """Three Es/N0 values where the exact GMI lies between 50% and 95% of m.
 
     The window is found on a 0.5 dB grid from 0 to 45 dB with the double
-    model, and the points sit at 10%, 50% and 90% of it.
+    model on the channel that source draws, and the points sit at 10%, 50%
+    and 90% of it.
     """
     inside = []
     for number in range(int(45.0 / step) + 1):
         snr = number * step
-        channel = measure.awgn(points, count, snr, seed + number)
+        channel = source(points, count, snr, seed + number)
         exact = double.demap(profile, channel.z_i, channel.z_q, channel.w, table=table, exact=True)
         ratio = measure.gmi(exact, channel.labels, profile.order) / profile.order
         if GMI_LOW <= ratio <= GMI_HIGH:

@@ -14,6 +14,15 @@ ACCURACY_CASES = [
     "accuracy_8psk",
     "accuracy_16psk",
     "accuracy_64apsk",
+    "accuracy_fading_qpsk",
+    "accuracy_fading_16qam",
+    "accuracy_fading_64qam",
+    "accuracy_fading_256qam",
+    "accuracy_fading_1024qam",
+    "accuracy_fading_4096qam",
+    "accuracy_fading_8psk",
+    "accuracy_fading_16psk",
+    "accuracy_fading_64apsk",
 ]
 
 

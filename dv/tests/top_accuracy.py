@@ -3,6 +3,7 @@
 import cocotb
 import numpy as np
 
+from iol_model import channel as fading
 from iol_model import measure
 from iol_model.config import Profile
 from iol_model.constellations import named, quantize_table, square_qam, table_points
@@ -38,8 +39,12 @@ async def run_channel(env, index, profile, channel, table=None):
     return codes
 
 
-async def accuracy_run(dut, profile, points, seed, table=None):
+CHANNELS = {"awgn": measure.awgn, "fading": fading.rayleigh}
+
+
+async def accuracy_run(dut, profile, points, seed, table=None, channel_name="awgn"):
     """Accuracy from 0 to 45 dB and GMI at three points, for one mode at LSB 1/4."""
+    source = CHANNELS[channel_name]
     env = TopEnv(dut)
     assert env.llr_width == 8, "the accuracy and GMI targets are set for 8-bit LLRs"
     if profile.table:
@@ -58,22 +63,32 @@ async def accuracy_run(dut, profile, points, seed, table=None):
     # Accuracy, 0 to 45 dB in 3 dB steps
     total = None
     for number, snr in enumerate(ACCURACY_POINTS):
-        channel = measure.awgn(points, accuracy_count, snr, seed + number)
+        channel = source(points, accuracy_count, snr, seed + number)
         codes = await run_channel(env, 0, profile, channel, table)
         figures, *_ = point_figures(profile, channel, codes, env.llr_width, table)
-        env.log.info("accuracy: order %d at %4.1f dB: %s", order, snr, describe(figures))
+        env.log.info(
+            "accuracy: %s, order %d at %4.1f dB: %s, clipped z %d, w %d of %d symbols",
+            channel_name,
+            order,
+            snr,
+            describe(figures),
+            channel.z_clip_count,
+            channel.w_clip_count,
+            accuracy_count,
+        )
         total = figures if total is None else total.merge(figures)
-    env.log.info("accuracy: order %d over 0 to 45 dB: %s", order, describe(total))
+    env.log.info("accuracy: %s, order %d over 0 to 45 dB: %s", channel_name, order, describe(total))
 
     # GMI at three points inside the window
     losses = []
-    for number, snr in enumerate(gmi_points(profile, points, seed + 500, table)):
-        channel = measure.awgn(points, gmi_count, snr, seed + 900 + number)
+    for number, snr in enumerate(gmi_points(profile, points, seed + 500, table, source=source)):
+        channel = source(points, gmi_count, snr, seed + 900 + number)
         codes = await run_channel(env, 0, profile, channel, table)
         _, exact, hardware, max_log = point_figures(profile, channel, codes, env.llr_width, table)
         losses.append(exact - hardware)
         env.log.info(
-            "gmi: order %d at %4.1f dB: exact %.4f, hardware %.4f (loss %.4f), max-log loss %.4f bit per symbol",
+            "gmi: %s, order %d at %4.1f dB: exact %.4f, hardware %.4f (loss %.4f), max-log loss %.4f bit per symbol",
+            channel_name,
             order,
             snr,
             exact,
@@ -89,33 +104,39 @@ async def accuracy_run(dut, profile, points, seed, table=None):
     assert worst <= GMI_LIMIT, f"order {order}: GMI off by {worst:.4f} bit per symbol"
 
 
-def _order_test(order):
-    async def run(dut):
-        await accuracy_run(dut, square(order), square_qam(order), 1000 * order)
+# Offset the fading seeds so that their labels differ from the AWGN runs
+FADING_SEED = 100000
+PREFIXES = {"awgn": "accuracy", "fading": "accuracy_fading"}
 
-    name = f"accuracy_{ORDER_NAMES[order]}"
+
+def _order_test(order, channel_name):
+    async def run(dut):
+        seed = 1000 * order + (FADING_SEED if channel_name == "fading" else 0)
+        await accuracy_run(dut, square(order), square_qam(order), seed, channel_name=channel_name)
+
+    name = f"{PREFIXES[channel_name]}_{ORDER_NAMES[order]}"
     run.__name__ = name
     run.__qualname__ = name
-    run.__doc__ = f"Accuracy and GMI targets of {ORDER_NAMES[order]}."
+    run.__doc__ = f"Accuracy and GMI targets of {ORDER_NAMES[order]} on the {channel_name} channel."
     return cocotb.test(name=name)(run)
 
 
-for _order in ORDER_NAMES:
-    globals()[f"accuracy_{ORDER_NAMES[_order]}"] = _order_test(_order)
-
-
-def _table_test(name):
+def _table_test(name, channel_name):
     async def run(dut):
         codes = quantize_table(named(name))
         profile = Profile(order=TABLE_NAMES[name], table=True)
-        await accuracy_run(dut, profile, table_points(codes), 500 * TABLE_NAMES[name], codes)
+        seed = 500 * TABLE_NAMES[name] + (FADING_SEED if channel_name == "fading" else 0)
+        await accuracy_run(dut, profile, table_points(codes), seed, codes, channel_name)
 
-    test_name = f"accuracy_{name}"
+    test_name = f"{PREFIXES[channel_name]}_{name}"
     run.__name__ = test_name
     run.__qualname__ = test_name
-    run.__doc__ = f"Accuracy and GMI targets of the {name} table."
+    run.__doc__ = f"Accuracy and GMI targets of the {name} table on the {channel_name} channel."
     return cocotb.test(name=test_name)(run)
 
 
-for _name in TABLE_NAMES:
-    globals()[f"accuracy_{_name}"] = _table_test(_name)
+for _channel in PREFIXES:
+    for _order in ORDER_NAMES:
+        globals()[f"{PREFIXES[_channel]}_{ORDER_NAMES[_order]}"] = _order_test(_order, _channel)
+    for _name in TABLE_NAMES:
+        globals()[f"{PREFIXES[_channel]}_{_name}"] = _table_test(_name, _channel)
