@@ -90,6 +90,8 @@ CASES = [
     case("top_cover_corners", "status_clear_races_events", 122),
     case("top_cover_corners", "swap_request_at_frame_start", 123),
     case("top_cover_corners", "late_prior_tails", 124),
+    # Rayleigh fading, w per symbol across its range
+    case("top_fading", "fading_mixed_orders", 131),
 ]
 
 
