@@ -28,6 +28,12 @@ Running the checks
    * - ``make coverage``
      - the fold testbench and the top-level suite on coverage builds, then
        the coverage report and the cover points below
+   * - ``make targets``
+     - the full accuracy and GMI set on the RTL, for the AWGN and the fading
+       channel (``TARGETS_FILTER=fading`` runs the fading cases only)
+   * - ``make error-study``
+     - the same set on the bit-exact model (``STUDY_CHANNELS=fading`` runs
+       one channel)
 
 Features and their tests
 ------------------------
@@ -137,11 +143,57 @@ Features and their tests
    * - LLR accuracy and GMI targets
      - ``tests/top_accuracy.py`` (reduced counts in ``make test``, the full
        counts with ``tests/full_targets.py``)
+   * - LLR accuracy and GMI targets on the fading channel
+     - ``tests/top_accuracy.py::accuracy_fading_qpsk`` to
+       ``accuracy_fading_64apsk``, full counts only, with
+       ``tests/full_targets.py``
+   * - Symbols through flat Rayleigh fading, fast and slow, with w from 0 to
+       the top code in one run, clipped z and w, with backpressure
+     - ``tests/top_fading.py::fading_mixed_orders``
+   * - The fading channel and equalizer model: mean \|h\|^2, the law of w,
+       clip counts against their expected share, coherence, and exact
+       quantization and clipping on chosen points
+     - ``model/test_model.py::test_fading_gain_power_and_distribution``,
+       ``test_slow_fading_power_and_coherence``,
+       ``test_equalizer_quantization_on_chosen_points``,
+       ``test_equalizer_clip_counts_match_theory``,
+       ``test_equalizer_w_distribution``,
+       ``test_fixed_against_double_on_fading``
    * - Rates with and without priors, and single-pass latency
      - ``tests/top_perf.py::square_rates``,
        ``tests/top_perf.py::square_rates_with_priors``,
        ``tests/top_perf.py::table_rates``,
        ``tests/top_perf.py::single_pass_latency``
+
+Fading channel
+--------------
+
+The AWGN channel of the accuracy and GMI tests gives every symbol of a
+frame the same w. The fading channel of ``iol_model.channel`` is the modem's
+case instead, where w changes from one symbol to the next. A label is sent
+as y = h x + n over flat Rayleigh fading, with h circular Gaussian of unit
+mean power and n of power N0 = 10^(-Es/N0 / 10), so Es/N0 is the average
+over the fades. A one-tap equalizer with the exact h gives
+z = y h*/\|h\|^2 and w = \|h\|^2/N0. Both are rounded to the input formats
+and clipped to the port ranges, and the channel reports how many symbols had
+z (either component) or w clipped. A symbol with h = 0 is sent with z = 0
+and w = 0.
+
+h is drawn afresh for every symbol, or as a first-order Gauss-Markov
+process whose autocorrelation falls to 1/2 after a stated number of
+symbols (the coherence). The accuracy and GMI measurements use a fresh h per
+symbol, because their figures depend only on the distribution of z and w
+over symbols. ``tests/top_fading.py::fading_mixed_orders`` alternates the
+two, with a coherence of 8 symbols, so that w also drifts within a frame.
+
+Deep fades give w near zero and a far z. From the law of \|h\|^2, about
+1.3 % of QPSK symbols at 0 dB have z clipped and 3.1 % have w = 0 (all-zero
+LLRs), and 12.6 % of symbols at 45 dB have w clipped at the top code. The
+model tests of ``make test`` check the channel's counts against these
+shares. The reference of the accuracy figures is
+the double-precision model on the same clipped codes, and the rules are the
+ones of the AWGN measurement. The GMI points are chosen on the fading
+channel's own window, where the exact GMI lies between 50 % and 95 % of m.
 
 Cover points
 ------------
