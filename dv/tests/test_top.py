@@ -95,6 +95,8 @@ CASES = [
     case("top_rare", "match_swap_rounds", 132),
     case("top_rare", "table_refused_busy_bank", 133),
     case("top_rare", "counter_clear_races_count", 134),
+    # Rayleigh fading, w per symbol across its range
+    case("top_fading", "fading_mixed_orders", 141),
 ]
 
 
