@@ -1,4 +1,4 @@
-# Full accuracy and GMI measurements, run apart from CI
+# Full accuracy, GMI and loop measurements, run apart from CI
 
 import pytest
 
@@ -17,6 +17,9 @@ ACCURACY_CASES = [
 ]
 
 
+LOOP_CASES = ["loop_gray_16qam", "loop_sp_8psk"]
+
+
 @pytest.fixture(scope="session")
 def runner():
     return sim.build_top()
@@ -27,6 +30,18 @@ def test_full_targets(runner, name):
     sim.run_top(
         runner,
         "top_accuracy",
+        name,
+        seed=7,
+        extra_env={"IOL_TARGETS": "full"},
+        name=f"full.{name}",
+    )
+
+
+@pytest.mark.parametrize("name", LOOP_CASES)
+def test_full_loop(runner, name):
+    sim.run_top(
+        runner,
+        "top_loop",
         name,
         seed=7,
         extra_env={"IOL_TARGETS": "full"},

@@ -10,6 +10,11 @@ def case(module, name, seed, xfail=None):
     return pytest.param(module, name, seed, id=f"{module}.{name}", marks=marks)
 
 
+PRIOR_RING = (
+    "iol_prior_gearbox assertion 'beat pulled into a ring holding a beat' when a prior frame "
+    "of two or more beats is taken before its symbols and the flops start at one"
+)
+
 CASES = [
     # Registers
     case("top_regs", "reset_values", 1),
@@ -90,6 +95,10 @@ CASES = [
     case("top_cover_corners", "status_clear_races_events", 122),
     case("top_cover_corners", "swap_request_at_frame_start", 123),
     case("top_cover_corners", "late_prior_tails", 124),
+    # Iterative loop with the LDPC decoder model
+    case("top_loop", "loop_gray_16qam", 131),
+    case("top_loop", "loop_sp_8psk", 132, xfail=PRIOR_RING),
+    case("top_loop", "loop_priors_first", 133, xfail=PRIOR_RING),
 ]
 
 
