@@ -33,8 +33,8 @@ class Setup:
 
 
 SETUPS = {
-    "gray_16qam": Setup("3/4", (10.25,), (10.0, 10.25, 10.5), 3, 16, False),
-    "sp_8psk": Setup("1/2", (6.5,), (6.0, 6.5, 7.0), 3, 16, True),
+    "gray_16qam": Setup("3/4", (10.25,), (10.0, 10.25, 10.5), 3, 32, False),
+    "sp_8psk": Setup("1/2", (6.5,), (6.0, 6.5, 7.0), 3, 32, True),
 }
 
 
@@ -177,6 +177,7 @@ async def loop_priors_first(dut):
     await env.start()
     profile = square(2, iterative=True, extrinsic=True, shift_in=SHIFT, shift_out=SHIFT)
     await program(env, PROFILE_INDEX, profile)
+
     # Send each prior frame a few cycles ahead of its symbols
     for count in (17, 40, 100):
         symbols = channel_symbols(env.rng, square_qam(2), count, es_n0_db=3.0)
