@@ -28,6 +28,9 @@ Running the checks
    * - ``make coverage``
      - the fold testbench and the top-level suite on coverage builds, then
        the coverage report and the cover points below
+   * - ``make targets``
+     - the accuracy and GMI measurements and the iterative loop with their
+       full counts (``tests/full_targets.py``)
 
 Features and their tests
 ------------------------
@@ -142,6 +145,91 @@ Features and their tests
        ``tests/top_perf.py::square_rates_with_priors``,
        ``tests/top_perf.py::table_rates``,
        ``tests/top_perf.py::single_pass_latency``
+   * - Iterative demapping with an LDPC decoder, with Gray and
+       set-partitioning labels (see Iterative loop below)
+     - ``tests/top_loop.py::loop_gray_16qam``,
+       ``tests/top_loop.py::loop_sp_8psk``,
+       ``tests/top_loop.py::loop_priors_first``,
+       ``model/test_ldpc.py``
+
+Iterative loop
+--------------
+
+The loop tests place ``iol_top`` in a BICM-ID receiver. The testbench
+builds two quasi-cyclic LDPC codes from a fixed seed, of rate 1/2 and 3/4.
+Both are 2304 bits long with a lifting size of 96, and their Tanner graphs
+have no 4-cycles. The parity part is a staircase of identity blocks, so you
+encode by running sums. The decoder (``iol_model.ldpc``) runs 20 layered
+iterations of normalized min-sum with a scale of 0.75 and returns its
+extrinsic LLRs, the posterior minus the input. A random interleaver with a
+fixed seed places the code bits of every codeword on the demapper's bit
+positions.
+
+Each pass sends the held symbols of every codeword as one frame, with the
+decoder's extrinsic LLRs as its prior frame. The priors are rounded half
+away from zero to codes at LSB 2^s_in and saturated at +-127, and the first
+pass sends zeros. The profile is iterative with extrinsic output and
+s_in = s_out = -2. The design's LLRs go back through the deinterleaver to
+the decoder. The scoreboard compares every beat of every pass with the
+bit-exact model, with random backpressure of 0.3 on all three streams.
+The channel is AWGN with one w per symbol, and each point runs four passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Constellation
+     - Code
+     - ``make test``
+     - ``make targets``
+   * - ``loop_gray_16qam``
+     - square 16-QAM, Gray labels
+     - rate 3/4
+     - 3 codewords at 10.25 dB
+     - 32 codewords at 10.0, 10.25 and 10.5 dB
+   * - ``loop_sp_8psk``
+     - 8-PSK table with natural (set-partitioning) labels
+     - rate 1/2
+     - 3 codewords at 6.5 dB
+     - 32 codewords at 6.0, 6.5 and 7.0 dB
+
+The expected outcome comes from the same loop run on the double-precision
+model (``iol_model.loop.run_double``). It uses the same code, interleaver,
+information bits and noise samples, the exact log-MAP demapper on the same
+quantized z and w, and unquantized LLRs in both directions. A point passes
+when both of these hold:
+
+* Tolerance. The information-bit errors after the last pass lie between
+  those of the double-precision loop at Es/N0 + 0.25 dB and at
+  Es/N0 - 0.25 dB, run on the same noise samples scaled to that Es/N0.
+* Convergence, for set-partitioning labels only. The errors after the last
+  pass are fewer than after the first, in the design's loop and in the
+  double-precision loop.
+
+The tolerance is a window in Es/N0 rather than in bit error rate. Near the
+waterfall one codeword that decodes in one loop and fails in the other
+moves the count by tens to hundreds of errors, and a fixed window in bit
+error rate would have to be wide enough to miss real faults. The design's
+loop differs from the double-precision loop only by the rounding of LLRs
+and priors to 8-bit codes at LSB 1/4 and their saturation at 31.75. The
+window leaves room for that and for the chance of single codewords, while
+a fault in how priors reach the demapper moves the result well outside
+it. On the bit-exact model, priors in reversed bit order, priors of the
+previous symbol and negated priors all fail the check
+(``model/test_ldpc.py::test_window_rejects_broken_priors``).
+A prior weight off by a factor of two is a milder fault, which the window
+does not always catch.
+
+With Gray labels the priors change the demapper's extrinsic LLRs very
+little, so the errors of a Gray loop do not fall reliably from pass to pass
+at these lengths, and the Gray case checks the tolerance only. The
+set-partitioned 8-PSK loop gains far more from its priors and carries the
+convergence check.
+
+``loop_priors_first`` is a directed case. The decoder's
+prior frame, two to seven beats long, is sent five cycles ahead of its QPSK
+symbols with no backpressure, three times in a row, and every beat is
+scored.
 
 Cover points
 ------------

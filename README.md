@@ -42,7 +42,7 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make lint` | Verilator `-Wall` and slang on every build in the list |
 | `make elab` | Yosys reads the design and checks for latches, loops and undriven nets |
 | `make test` | model checks, the fold unit testbench and the top-level cocotb tests |
-| `make targets` | the full accuracy and GMI measurement on the RTL |
+| `make targets` | the full accuracy and GMI measurement and the long iterative-loop runs on the RTL |
 | `make error-study` | the accuracy and GMI study on the bit-exact model |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
@@ -75,6 +75,25 @@ that measured it.
 `make test` runs a reduced accuracy and GMI set (400 symbols per SNR point
 and 2,000 per GMI point) so that CI stays short. The table above gives the
 full set.
+
+The iterative loop places the block in a BICM-ID receiver with the
+testbench's LDPC decoder model and runs four passes per point, each scored
+bit-exactly. The table gives the information-bit error rate after the
+first and the last pass, from the design's LLRs and from the
+double-precision loop on the same channel. A point passes when the
+design's errors after the last pass lie between those of the
+double-precision loop at 0.25 dB above and below, as `doc/test_plan.rst`
+explains, and the set-partitioned loop must also converge. These figures
+come from `make targets` (32 codewords of 2304 bits per point).
+
+| Loop | Es/N0 | Design, first / last pass | Double precision, first / last pass | Window (double at +0.25 / -0.25 dB) | Result |
+| --- | --- | --- | --- | --- | --- |
+| 16-QAM Gray, rate 3/4 | 10.0 dB | 1.39e-2 / 1.35e-2 | 1.27e-2 / 1.29e-2 | 2.48e-3 / 3.24e-2 | pass |
+| 16-QAM Gray, rate 3/4 | 10.25 dB | 2.06e-3 / 2.33e-3 | 2.89e-3 / 2.48e-3 | 3.62e-5 / 1.29e-2 | pass |
+| 16-QAM Gray, rate 3/4 | 10.5 dB | 3.62e-5 / 3.62e-5 | 3.62e-5 / 3.62e-5 | 1.81e-5 / 2.48e-3 | pass |
+| 8-PSK set partitioning, rate 1/2 | 6.0 dB | 1.32e-1 / 1.25e-2 | 1.31e-1 / 5.81e-3 | 0 / 6.93e-2 | pass |
+| 8-PSK set partitioning, rate 1/2 | 6.5 dB | 7.51e-2 / 0 | 7.34e-2 / 0 | 0 / 0 | pass |
+| 8-PSK set partitioning, rate 1/2 | 7.0 dB | 2.77e-3 / 0 | 2.90e-3 / 0 | 0 / 0 | pass |
 
 ## Known issues
 
