@@ -172,7 +172,8 @@ pass sends zeros. The profile is iterative with extrinsic output and
 s_in = s_out = -2. The design's LLRs go back through the deinterleaver to
 the decoder. The scoreboard compares every beat of every pass with the
 bit-exact model, with random backpressure of 0.3 on all three streams.
-The channel is AWGN with one w per symbol, and each point runs four passes.
+The channel is AWGN with the same w for every symbol, and each point runs
+four passes.
 
 .. list-table::
    :header-rows: 1
