@@ -11,8 +11,9 @@ def case(module, name, seed, xfail=None):
 
 
 PRIOR_RING = (
-    "iol_prior_gearbox assertion 'beat pulled into a ring holding a beat' when a prior frame "
-    "of two or more beats is taken before its symbols and the flops start at one"
+    "iol_prior_gearbox depends on initial flop values: with flops starting at one, its assertion "
+    "'beat pulled into a ring holding a beat' fires when a prior frame of two or more beats is taken "
+    "ahead of its symbols, and with assertions off PRIOR_SHORT is set although no prior frame is short"
 )
 
 CASES = [
