@@ -10,6 +10,12 @@ def case(module, name, seed, xfail=None):
     return pytest.param(module, name, seed, id=f"{module}.{name}", marks=marks)
 
 
+PRIOR_RING = (
+    "iol_prior_gearbox depends on initial flop values: with flops starting at one, its assertion "
+    "'beat pulled into a ring holding a beat' fires when a prior frame of two or more beats is taken "
+    "ahead of its symbols, and with assertions off PRIOR_SHORT is set although no prior frame is short"
+)
+
 CASES = [
     # Registers
     case("top_regs", "reset_values", 1),
@@ -91,12 +97,16 @@ CASES = [
     case("top_cover_corners", "swap_request_at_frame_start", 123),
     case("top_cover_corners", "late_prior_tails", 124),
     # Rare cases, many times each under backpressure
-    case("top_rare", "fifo_two_beat_push", 131),
-    case("top_rare", "match_swap_rounds", 132),
-    case("top_rare", "table_refused_busy_bank", 133),
-    case("top_rare", "counter_clear_races_count", 134),
+    case("top_rare", "fifo_two_beat_push", 161),
+    case("top_rare", "match_swap_rounds", 162),
+    case("top_rare", "table_refused_busy_bank", 163),
+    case("top_rare", "counter_clear_races_count", 164),
     # Rayleigh fading, w per symbol across its range
     case("top_fading", "fading_mixed_orders", 141),
+    # Iterative loop with the LDPC decoder model
+    case("top_loop", "loop_gray_16qam", 131),
+    case("top_loop", "loop_sp_8psk", 132, xfail=PRIOR_RING),
+    case("top_loop", "loop_priors_first", 133, xfail=PRIOR_RING),
 ]
 
 
