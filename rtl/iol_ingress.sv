@@ -153,6 +153,7 @@ module iol_ingress
   group_t group_d;
 
   // Prior side
+  logic [NeedWidth-1:0] prior_need;
   logic prior_ready;
   logic [SlotLlrs-1:0][PriorWidth-1:0] prior;
   logic prior_take;
@@ -367,7 +368,9 @@ module iol_ingress
   assign group_valid_o = group_valid_q;
   assign group_o = group_q;
 
-  // Align priors with groups of iterative frames
+  // Align priors with groups of iterative frames. The head's fields are stale or never
+  // written while the skid buffer is empty, so the gearbox sees no need then.
+  assign prior_need = head_valid ? need : '0;
   assign prior_take = release_group && iterative;
   assign prior_frame_end = (release_group && iterative && group_last) ||
       (release_empty && iterative);
@@ -380,7 +383,7 @@ module iol_ingress
       .s_prior_tdata_i (s_prior_tdata_i),
       .s_prior_tkeep_i (s_prior_tkeep_i),
       .s_prior_tlast_i (s_prior_tlast_i),
-      .need_i          (need),
+      .need_i          (prior_need),
       .ready_o         (prior_ready),
       .prior_o         (prior),
       .take_i          (prior_take),

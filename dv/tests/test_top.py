@@ -10,12 +10,6 @@ def case(module, name, seed, xfail=None):
     return pytest.param(module, name, seed, id=f"{module}.{name}", marks=marks)
 
 
-PRIOR_RING = (
-    "iol_prior_gearbox depends on initial flop values: with flops starting at one, its assertion "
-    "'beat pulled into a ring holding a beat' fires when a prior frame of two or more beats is taken "
-    "ahead of its symbols, and with assertions off PRIOR_SHORT is set although no prior frame is short"
-)
-
 CASES = [
     # Registers
     case("top_regs", "reset_values", 1),
@@ -105,8 +99,8 @@ CASES = [
     case("top_fading", "fading_mixed_orders", 141),
     # Iterative loop with the LDPC decoder model
     case("top_loop", "loop_gray_16qam", 131),
-    case("top_loop", "loop_sp_8psk", 132, xfail=PRIOR_RING),
-    case("top_loop", "loop_priors_first", 133, xfail=PRIOR_RING),
+    case("top_loop", "loop_sp_8psk", 132),
+    case("top_loop", "loop_priors_first", 133),
 ]
 
 
