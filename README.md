@@ -67,6 +67,8 @@ that measured it.
 | Saturated LLRs with the wrong sign | none | none | `make targets` |
 | GMI loss at three Es/N0 points per order, 10,000 symbols each | at most 0.01 bit per symbol | at most 0.0055 bit on the RTL (4096-QAM, 22.1 dB) | `make targets` |
 | The same figures on the bit-exact model, with the max-log loss (up to 0.206 bit for 4096-QAM at 22 dB) | as above | all met | `make error-study` |
+| The same accuracy and GMI figures on flat Rayleigh fading with a one-tap equalizer (w per symbol) | as above | 100% within 1 LSB, worst 0.87 LSB, no sign error, GMI loss at most 0.0044 bit (4096-QAM, 24.4 dB) on the RTL | `make targets TARGETS_FILTER=fading` |
+| The fading figures on the bit-exact model | as above | 100% within 1 LSB, worst 0.910 LSB, GMI loss at most 0.0033 bit, max-log loss up to 0.171 bit | `make error-study STUDY_CHANNELS=fading` |
 | Issue rate over 4,000-symbol frames, every mode, with and without priors, no backpressure | ceil(N/S)P cycles | one slot per cycle | `make test` |
 | Single-pass latency, one-symbol frame | at most 28 cycles | 24 cycles (20 to 24 at smaller builds) | `make test` |
 | Planted one-line faults (deliberate test bugs in copies of the RTL, `dv/mutants/table.csv`) | every row killed or waived | 30 of 30 killed | `make mutants` |
@@ -115,9 +117,14 @@ come from `make targets` (32 codewords of 2304 bits per point).
   the RTL carries no `$isunknown` assertions, and the check of control
   outputs from X belongs to the gate-level run in Icarus, which is not built
   yet.
-- Several cover points are hit by only one test on its fixed seed (a
-  MATCH swap, a refused table write to a busy bank, a counter write racing
-  an increment), and the two-beat push into the output FIFO is rare in the
-  suite. `make coverage` fails if a cover point is lost.
+- The outcome of a SAT_COUNT write in a cycle that also counts saturated
+  LLRs is not checked, because SAT_COUNT is timed to the post unit and not
+  to a port.
+- The loss caused by clipping z and w at the ports is not measured by any
+  target, because the reference runs on the same clipped codes.
+- The Gray 16-QAM loop (`tests/top_loop.py::loop_gray_16qam`) checks only
+  the Es/N0 window against the double-precision loop. With Gray labels the
+  errors do not fall reliably between passes, so convergence is checked on
+  set-partitioned 8-PSK only.
 - Mutant M019 matters only in builds where the fold never sees a
   multi-pass table, so its catching test runs the `l1-q6-t16-w4` build.
