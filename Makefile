@@ -73,6 +73,8 @@ help:
 	@echo "  builds        top-level regression on every build of the range set"
 	@echo "  error-study   accuracy and GMI study on the bit-exact model"
 	@echo "  synth         ASAP7 synthesis and slow-corner timing at 533 MHz"
+	@echo "  gates         synthesis of build $(GATES_BUILD) and its gate-level tests in Icarus"
+	@echo "  gates-rtl     the gate-level tests on the elaborated RTL"
 	@echo "  mutants       mutant rows of UNITS (all units if empty)"
 	@echo "  format-check  verible-verilog-format --verify on rtl/"
 	@echo "  clean         remove $(BUILD)/"
@@ -147,6 +149,48 @@ synth:
 	  grep -q "^== $$section" $(SYN_WORK)/report.txt || { echo "synth: FAIL, report lacks '$$section'" >&2; exit 1; }; \
 	done
 	@echo "synth: report in $(BUILD)/syn/$(SYN_TOP)/report.txt"
+
+# Gate-level checks on the smallest tested build. The wrapper carries the
+# build's parameters into the flow, and the netlist is simulated in Icarus
+# against the platform's cell models.
+GATES_BUILD := l1-q6-t16-w4
+GATES_TOP := $($(GATES_BUILD).top)
+GATES_WORK := $(CURDIR)/$(BUILD)/gates
+GATES_SYN := $(GATES_WORK)/syn
+GATES_NETLIST := $(GATES_SYN)/results/asap7/$(GATES_TOP)/base/1_2_yosys.v
+GATES_FILES := $(addprefix $(CURDIR)/,$(shell grep -v '^\s*\(#\|//\|$$\)' $(RTL_LIST)) $($(GATES_BUILD).files))
+GATES_PARAMS := $(subst =, ,$($(GATES_BUILD).params))
+GATES_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(GATES_SYN) \
+  DESIGN_NAME=$(GATES_TOP) DESIGN_NICKNAME=$(GATES_TOP) VERILOG_FILES="$(GATES_FILES)" \
+  VERILOG_TOP_PARAMS="$(GATES_PARAMS)"
+
+.PHONY: gates gates-synth gates-sim gates-rtl
+
+gates: gates-synth gates-sim
+
+gates-synth:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "gates: FLOW_HOME is not set" >&2; exit 1; fi
+	@mkdir -p $(GATES_SYN)
+	@echo "gates: OpenROAD flow synthesis of $(GATES_TOP), build $(GATES_BUILD)"
+	@start=$$SECONDS; TMPDIR=/tmp $(GATES_ORFS) $(GATES_NETLIST); \
+	echo "gates: synthesis took $$((SECONDS - start)) s"
+	@test -s $(GATES_NETLIST) || { echo "gates: FAIL, no netlist at $(GATES_NETLIST)" >&2; exit 1; }
+	@echo "gates: $$(grep -c '_ASAP7_75t_R ' $(GATES_NETLIST)) cells in $(GATES_NETLIST)"
+
+# Run the gate-level tests on the netlist
+gates-sim:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "gates: FLOW_HOME is not set" >&2; exit 1; fi
+	@echo "gates: cocotb on the netlist in Icarus"
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) -m pytest -v -s -o cache_dir=$(BUILD)/pytest_cache dv/gates/gates.py::test_netlist
+
+# Run the same tests on the elaborated RTL
+gates-rtl:
+	@mkdir -p $(GATES_WORK)/rtl
+	@echo "gates: yosys elaboration of $(GATES_TOP), build $(GATES_BUILD)"
+	IOL_TOP=$(GATES_TOP) IOL_FILES="$(GATES_FILES)" IOL_PARAMS="$(GATES_PARAMS)" \
+	  IOL_OUT=$(GATES_WORK)/rtl/$(GATES_TOP).v yosys -q -l $(GATES_WORK)/rtl/yosys.log -c syn/gates_rtl.tcl
+	@echo "gates: cocotb on the elaborated RTL in Icarus"
+	$(PYTHON) -m pytest -v -s -o cache_dir=$(BUILD)/pytest_cache dv/gates/gates.py::test_rtl
 
 # Run mutant rows against their catching tests
 mutants:
