@@ -1,13 +1,14 @@
 # Gate-level tests of the smallest build
 
 import cocotb
+from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from iol_model.constellations import quantize_table
 from top_builds import build_modes, mode_symbols, random_format, random_priors
 from top_directed import example_shift
 
-from tb.env import TopEnv
+from tb.env import CLOCK_NS, TopEnv
 from tb.flows import compare_codes, install_table, model_codes, program, run_jobs, score, square
 from tb.frames import prior_frame, sym_frame
 from tb.stimulus import full_bank, mixed_symbols
@@ -39,6 +40,8 @@ DATA_INPUTS = (
 # times slower in Icarus
 FRAMES_PER_MODE = 2
 WARM_UP_FRAMES = 6
+RESET_CYCLES = 8
+SETTLE_CYCLES = 4
 
 
 def unknown_outputs(dut):
@@ -52,39 +55,42 @@ class KnownOutputs:
     that the state in which reset ends is included.
     """
 
-    def __init__(self, env):
-        self.env = env
+    def __init__(self, dut, log):
+        self.dut = dut
+        self.log = log
+        self.edges = 0
         self.samples = 0
         self.failures = []
         cocotb.start_soon(self._run())
 
     async def _run(self):
-        dut = self.env.dut
+        dut = self.dut
         previous = None
         released = False
         while True:
             await FallingEdge(dut.clk)
+            self.edges += 1
             unknown = unknown_outputs(dut)
             if not released and str(dut.rst_ni.value) == "1":
                 released = True
                 self._record(previous, "last cycle of reset")
             if released:
-                self._record((self.env.cycle, unknown), "after reset")
-            previous = (self.env.cycle, unknown)
+                self._record((self.edges, unknown), "after reset")
+            previous = (self.edges, unknown)
 
     def _record(self, sample, when):
         if sample is None:
             self.failures.append((None, ["no sample while reset was held"]))
             return
-        cycle, unknown = sample
+        edge, unknown = sample
         self.samples += 1
         if unknown:
             if len(self.failures) < 8:
-                self.env.log.error("known: %s unknown in cycle %d (%s)", ", ".join(unknown), cycle, when)
-            self.failures.append((cycle, unknown))
+                self.log.error("known: %s unknown at falling edge %d (%s)", ", ".join(unknown), edge, when)
+            self.failures.append((edge, unknown))
 
     def check(self, minimum):
-        self.env.log.info("known: %d samples of %d control outputs checked", self.samples, len(CONTROL_OUTPUTS))
+        self.log.info("known: %d samples of %d control outputs checked", self.samples, len(CONTROL_OUTPUTS))
         assert self.samples >= minimum, f"only {self.samples} samples after reset, expected at least {minimum}"
         assert not self.failures, f"{len(self.failures)} samples with unknown control outputs, first {self.failures[:4]}"
 
@@ -101,8 +107,30 @@ async def reset_from_x(dut):
     env = TopEnv(dut)
     unknown = unknown_outputs(dut)
     env.log.info("known: before reset, unknown outputs %s", ", ".join(unknown) or "none")
-    watch = KnownOutputs(env)
-    await env.power_on()
+
+    # Assert reset before the first clock edge
+    await Timer(CLOCK_NS / 2, unit="ns")
+    dut.rst_ni.value = 1
+    await Timer(CLOCK_NS / 4, unit="ns")
+    dut.rst_ni.value = 0
+    await Timer(CLOCK_NS, unit="ns")
+
+    # Check the outputs while reset is held and before any edge
+    # The stream drivers stop on an X at their first edge, so an output left
+    # unknown by reset is reported here by name instead.
+    unknown = unknown_outputs(dut)
+    assert not unknown, f"{', '.join(unknown)} unknown while reset is held"
+    env.log.info("known: every control output known while reset is held")
+
+    # Release reset and watch every cycle from its end
+    watch = KnownOutputs(dut, env.log)
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+    await ClockCycles(dut.clk, RESET_CYCLES)
+    await Timer(CLOCK_NS / 4, unit="ns")
+    dut.rst_ni.value = 1
+    env.log.info("reset: released in cycle %d", env.cycle)
+    await ClockCycles(dut.clk, SETTLE_CYCLES, rising=False)
+    watch.check(minimum=SETTLE_CYCLES)
     await env.wait_ready()
 
     # Run iterative, extrinsic and max-log frames under backpressure
@@ -134,7 +162,7 @@ async def example_16qam(dut):
     """The 16-QAM example of "Soft demapping" (section Example)."""
     zero_inputs(dut)
     env = TopEnv(dut)
-    watch = KnownOutputs(env)
+    watch = KnownOutputs(dut, env.log)
     await env.start()
     env.backpressure(0.3, 0.0, 0.3)
     document = [6.4962, -1.6772, -2.5340, -5.5463]
@@ -157,7 +185,7 @@ async def random_frames(dut):
     """Random frames over every mode of the build, with priors and backpressure on all streams."""
     zero_inputs(dut)
     env = TopEnv(dut)
-    watch = KnownOutputs(env)
+    watch = KnownOutputs(dut, env.log)
     await env.start()
     rng = env.rng
     name, points = full_bank(env.cfg.table_depth)
