@@ -28,6 +28,11 @@ Running the checks
    * - ``make coverage``
      - the fold testbench and the top-level suite on coverage builds, then
        the coverage report and the cover points below
+   * - ``make gates``
+     - synthesis of the build ``l1-q6-t16-w4`` and the gate-level tests on
+       its netlist in Icarus, outside CI
+   * - ``make gates-rtl``
+     - the gate-level tests on the elaborated RTL of the same build
 
 Features and their tests
 ------------------------
@@ -303,3 +308,55 @@ The saturation of the 32-bit counters is reached by
 ``tests/top_counters.py::counters_saturate``, which preloads the counters
 through VPI just below 0xFFFFFFFF, because 2^32 events cannot be
 simulated.
+
+Gate-level checks
+-----------------
+
+``make gates`` synthesizes the whole top level at the smallest tested
+build, ``l1-q6-t16-w4``, with the OpenROAD flow from ``syn/config.mk`` and
+``syn/constraint.sdc``. Only the top (the wrapper ``iol_top_build``), the
+file list and the build's parameters differ from ``make synth``. The
+netlist ``1_2_yosys.v`` is then simulated in Icarus Verilog with the
+platform's RVT cell models from ``$FLOW_HOME/platforms/asap7``, and the
+cocotb tests in ``gates/gates_top.py`` drive it. A netlist keeps no
+internal signal names, so these tests reach the design through its ports
+only, with the same environment, model and scoreboard as the RTL tests.
+``make gates`` runs outside CI and fails when the netlist, the cell models,
+Icarus or a test result is missing.
+
+Nothing in the netlist is initialized, so every flop starts at X. The
+testbench drives every input to 0 from time zero and asserts ``rst_ni``
+before the first clock edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``reset_from_x``
+     - The control outputs (``s_axis_sym_tready``, ``s_axis_prior_tready``,
+       ``m_axis_llr_tvalid``, ``m_axis_llr_tlast``, ``pready``,
+       ``pslverr`` and ``irq``) are known while reset is held, in the last
+       cycle of reset and in every cycle after it. Six frames of QPSK, 16-QAM
+       and 64-QAM follow, with priors, extrinsic and max-log output and
+       backpressure on all three streams, scored against the model.
+   * - ``example_16qam``
+     - The 16-QAM example of "Soft demapping" (section Example) lies
+       within 1 LSB of the document's values and matches the model exactly.
+   * - ``random_frames``
+     - Two random frames for each of the build's seven modes (three
+       square, four table), with random formats and priors and backpressure
+       on all three streams. The LLR beats, STATUS, the counters and ``irq``
+       are compared with the model.
+
+Every test samples the control outputs at each falling edge from the end of
+reset on and fails on any X or Z.
+
+The same tests also run on the RTL with ``make gates-rtl``. Icarus does
+not parse the assignment patterns of ``iol_pkg``, so this target has Yosys
+elaborate the RTL (``read_slang`` and ``proc`` in ``syn/gates_rtl.tcl``)
+and write it out as plain Verilog. That view keeps the word-level
+operators, and its X behaviour is that of the elaborated processes rather
+than of the source text. Use it to debug the harness, and rely on the
+netlist run for the start from X.

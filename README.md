@@ -45,6 +45,8 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make targets` | the full accuracy and GMI measurement on the RTL |
 | `make error-study` | the accuracy and GMI study on the bit-exact model |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
+| `make gates` | synthesis of the `l1-q6-t16-w4` build and the gate-level tests on its netlist in Icarus, outside CI |
+| `make gates-rtl` | the same gate-level tests on the elaborated RTL |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
 | `make builds` | the top-level regression on every build of the range set |
 | `make formal` | SymbiYosys proofs at small sizes |
