@@ -176,6 +176,8 @@ gates-synth:
 	echo "gates: synthesis took $$((SECONDS - start)) s"
 	@test -s $(GATES_NETLIST) || { echo "gates: FAIL, no netlist at $(GATES_NETLIST)" >&2; exit 1; }
 	@echo "gates: $$(grep -c '_ASAP7_75t_R ' $(GATES_NETLIST)) cells in $(GATES_NETLIST)"
+	@grep -h "Chip area for module" $(GATES_SYN)/reports/asap7/$(GATES_TOP)/base/synth_stat.txt | sed 's/^ */gates: /'
+	@grep -h "Peak memory" $(GATES_SYN)/logs/asap7/$(GATES_TOP)/base/1_2_yosys.log | sed 's/^/gates: yosys /'
 
 # Run the gate-level tests on the netlist
 gates-sim:

@@ -102,7 +102,7 @@ def zero_inputs(dut):
 
 @cocotb.test()
 async def reset_from_x(dut):
-    """The netlist leaves reset from X with every control output known, and they stay known under traffic."""
+    """The design leaves reset from X with every control output known, and they stay known under traffic."""
     zero_inputs(dut)
     env = TopEnv(dut)
     unknown = unknown_outputs(dut)
