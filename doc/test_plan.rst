@@ -360,3 +360,33 @@ and write it out as plain Verilog. That view keeps the word-level
 operators, and its X behaviour is that of the elaborated processes rather
 than of the source text. Use it to debug the harness, and rely on the
 netlist run for the start from X.
+
+The last runs gave the following results. The netlist is simulated with
+zero cell delays and no SDF, so it checks function and X behaviour only.
+Its timing is not checked by these targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Run
+     - Result
+     - Command
+   * - Synthesis of ``iol_top_build`` at ``l1-q6-t16-w4``
+     - 432,952 cells, 52,725 um^2, 22 min 18 s, 7.2 GB peak
+     - ``make gates``
+   * - Icarus compilation of the netlist
+     - 94 s
+     - ``make gates``
+   * - ``reset_from_x`` on the netlist
+     - pass, 291 s, every control output X before reset and known after it
+     - ``make gates``
+   * - ``example_16qam`` on the netlist
+     - pass, 125 s, codes 7, -2, -3 and -6 at LSB 1
+     - ``make gates``
+   * - ``random_frames`` on the netlist
+     - pass, 275 s, 14 frames
+     - ``make gates``
+   * - The three tests on the elaborated RTL
+     - pass, 16 s in total
+     - ``make gates-rtl``

@@ -36,8 +36,8 @@ DATA_INPUTS = (
     "pstrb",
 )
 
-# Fewer frames than the RTL suite, because the netlist runs some thousand
-# times slower in Icarus
+# Keep the frame sets short, because the netlist runs at about one clock
+# cycle per second in Icarus
 FRAMES_PER_MODE = 2
 WARM_UP_FRAMES = 6
 RESET_CYCLES = 8

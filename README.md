@@ -73,6 +73,7 @@ that measured it.
 | Single-pass latency, one-symbol frame | at most 28 cycles | 24 cycles (20 to 24 at smaller builds) | `make test` |
 | Planted one-line faults (deliberate test bugs in copies of the RTL, `dv/mutants/table.csv`) | every row killed or waived | 30 of 30 killed | `make mutants` |
 | Line and branch coverage of the RTL, with the exclusions in `dv/coverage/exclusions.txt` | 90% | 100% lines, 100% branches, all 33 cover points hit | `make coverage` |
+| Gate-level run of the synthesized `l1-q6-t16-w4` netlist (432,952 cells) in Icarus, started from X | one top-level test passes, every control output known after reset | 16-QAM example, random frames and reset from X all pass, no unknown control output | `make gates` |
 
 `make test` runs a reduced accuracy and GMI set (400 symbols per SNR point
 and 2,000 per GMI point) so that CI stays short. The table above gives the
