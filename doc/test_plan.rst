@@ -388,5 +388,5 @@ Its timing is not checked by these targets.
      - pass, 275 s, 14 frames
      - ``make gates``
    * - The three tests on the elaborated RTL
-     - pass, 16 s in total
+     - pass, under 30 s in total
      - ``make gates-rtl``

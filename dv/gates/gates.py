@@ -46,7 +46,8 @@ def check_results(results):
         case = cases[name]
         failed = case.find("failure") is not None or case.find("error") is not None
         skipped = case.find("skipped") is not None
-        print(f"gates: {name} {'FAIL' if failed else 'SKIP' if skipped else 'PASS'}, {float(case.get('time', 0)):.0f} s", flush=True)
+        verdict = "FAIL" if failed else "SKIP" if skipped else "PASS"
+        print(f"gates: {name} {verdict}, {float(case.get('time', 0)):.0f} s", flush=True)
         assert not failed and not skipped, f"{name} did not pass"
 
 

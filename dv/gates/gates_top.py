@@ -92,7 +92,9 @@ class KnownOutputs:
     def check(self, minimum):
         self.log.info("known: %d samples of %d control outputs checked", self.samples, len(CONTROL_OUTPUTS))
         assert self.samples >= minimum, f"only {self.samples} samples after reset, expected at least {minimum}"
-        assert not self.failures, f"{len(self.failures)} samples with unknown control outputs, first {self.failures[:4]}"
+        assert not self.failures, (
+            f"{len(self.failures)} samples with unknown control outputs, first {self.failures[:4]}"
+        )
 
 
 def zero_inputs(dut):
@@ -164,12 +166,15 @@ async def example_16qam(dut):
     env = TopEnv(dut)
     watch = KnownOutputs(dut, env.log)
     await env.start()
+
+    # Program the example at an LSB where it does not saturate
     env.backpressure(0.3, 0.0, 0.3)
     document = [6.4962, -1.6772, -2.5340, -5.5463]
     shift_out = example_shift(env.llr_width, document)
     profile = square(4, shift_out=shift_out)
     await program(env, 1, profile)
 
+    # Send z = 0.5 - 0.2j with w = 10 and compare
     symbol = (round(0.5 * 4096), round(-0.2 * 4096), 10 * 16)
     (codes,) = await run_jobs(env, [(1, profile, [symbol])])
     env.log.info("example: got %s, document %s at LSB 2^%d", codes[0].tolist(), document, shift_out)
@@ -187,6 +192,8 @@ async def random_frames(dut):
     env = TopEnv(dut)
     watch = KnownOutputs(dut, env.log)
     await env.start()
+
+    # Load a full table bank and program every mode
     rng = env.rng
     name, points = full_bank(env.cfg.table_depth)
     codes = quantize_table(points)
@@ -209,8 +216,15 @@ async def random_frames(dut):
     sym_frames = [frame for frame, _ in pairs]
     prior_frames = [priors for _, priors in pairs if priors is not None]
 
+    # Send under backpressure and score
     env.backpressure(sym=0.3, prior=0.3, llr=0.4)
-    env.log.info("traffic: %d frames over %d modes, table %s, %d prior frames", len(sym_frames), len(batch), name, len(prior_frames))
+    env.log.info(
+        "traffic: %d frames over %d modes, table %s, %d prior frames",
+        len(sym_frames),
+        len(batch),
+        name,
+        len(prior_frames),
+    )
     env.send(sym_frames, prior_frames)
     await score(env)
     watch.check(minimum=100)
