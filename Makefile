@@ -166,7 +166,8 @@ GATES_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CO
 
 .PHONY: gates gates-synth gates-sim gates-rtl
 
-gates: gates-synth gates-sim
+gates: gates-synth
+	@$(MAKE) --no-print-directory gates-sim
 
 gates-synth:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "gates: FLOW_HOME is not set" >&2; exit 1; fi
