@@ -361,9 +361,11 @@ operators, and its X behaviour is that of the elaborated processes rather
 than of the source text. Use it to debug the harness, and rely on the
 netlist run for the start from X.
 
-The last runs gave the following results. The netlist is simulated with
-zero cell delays and no SDF, so it checks function and X behaviour only.
-Its timing is not checked by these targets.
+Two runs of ``make gates`` gave the following results. The first
+synthesized the netlist and the second reused it. Where the two runs
+differ, both times are given, because they vary with the load on the
+machine. The netlist is simulated with zero cell delays and no SDF, so
+these runs check function and X behaviour only, not timing.
 
 .. list-table::
    :header-rows: 1
@@ -376,16 +378,20 @@ Its timing is not checked by these targets.
      - 432,952 cells, 52,725 um^2, 22 min 18 s, 7.2 GB peak
      - ``make gates``
    * - Icarus compilation of the netlist
-     - 94 s
+     - 80 s and 94 s
      - ``make gates``
    * - ``reset_from_x`` on the netlist
-     - pass, 291 s, every control output X before reset and known after it
+     - pass, 195 s and 291 s, every control output X before reset and
+       known from reset on
      - ``make gates``
    * - ``example_16qam`` on the netlist
      - pass, 125 s, codes 7, -2, -3 and -6 at LSB 1
      - ``make gates``
    * - ``random_frames`` on the netlist
-     - pass, 275 s, 14 frames
+     - pass, 173 s and 275 s, 14 frames
+     - ``make gates``
+   * - Simulation of the three tests on the netlist, with loading
+     - 553 s and 793 s
      - ``make gates``
    * - The three tests on the elaborated RTL
      - pass, under 30 s in total
