@@ -35,6 +35,11 @@ Running the checks
    * - ``make error-study``
      - the same accuracy and GMI set on the bit-exact model
        (``STUDY_CHANNELS=fading`` runs one channel)
+   * - ``make gates``
+     - synthesis of the build ``l1-q6-t16-w4`` and the gate-level tests on
+       its netlist in Icarus, outside CI
+   * - ``make gates-rtl``
+     - the gate-level tests on the elaborated RTL of the same build
 
 Features and their tests
 ------------------------
@@ -534,3 +539,91 @@ The saturation of the 32-bit counters is reached by
 ``tests/top_counters.py::counters_saturate``, which preloads the counters
 through VPI just below 0xFFFFFFFF, because 2^32 events cannot be
 simulated.
+
+Gate-level checks
+-----------------
+
+``make gates`` synthesizes the whole top level at the smallest tested
+build, ``l1-q6-t16-w4``, with the OpenROAD flow from ``syn/config.mk`` and
+``syn/constraint.sdc``. Only the top (the wrapper ``iol_top_build``), the
+file list and the build's parameters differ from ``make synth``. The
+netlist ``1_2_yosys.v`` is then simulated in Icarus Verilog with the
+platform's RVT cell models from ``$FLOW_HOME/platforms/asap7``, and the
+cocotb tests in ``gates/gates_top.py`` drive it. A netlist keeps no
+internal signal names, so these tests reach the design through its ports
+only, with the same environment, model and scoreboard as the RTL tests.
+``make gates`` runs outside CI and fails when the netlist, the cell models,
+Icarus or a test result is missing.
+
+Nothing in the netlist is initialized, so every flop starts at X. The
+testbench drives every input to 0 from time zero and asserts ``rst_ni``
+before the first clock edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``reset_from_x``
+     - The control outputs (``s_axis_sym_tready``, ``s_axis_prior_tready``,
+       ``m_axis_llr_tvalid``, ``m_axis_llr_tlast``, ``pready``,
+       ``pslverr`` and ``irq``) are known while reset is held, in the last
+       cycle of reset and in every cycle after it. Six frames of QPSK, 16-QAM
+       and 64-QAM follow, with priors, extrinsic and max-log output and
+       backpressure on all three streams, scored against the model.
+   * - ``example_16qam``
+     - The 16-QAM example of "Soft demapping" (section Example) lies
+       within 1 LSB of the document's values and matches the model exactly.
+   * - ``random_frames``
+     - Two random frames for each of the build's seven modes (three
+       square, four table), with random formats and priors and backpressure
+       on all three streams. The LLR beats, STATUS, the counters and ``irq``
+       are compared with the model.
+
+Every test samples the control outputs at each falling edge from the end of
+reset on and fails on any X or Z.
+
+The same tests also run on the RTL with ``make gates-rtl``. Icarus does
+not parse the assignment patterns of ``iol_pkg``, so this target has Yosys
+elaborate the RTL (``read_slang`` and ``proc`` in ``syn/gates_rtl.tcl``)
+and write it out as plain Verilog. That view keeps the word-level
+operators, and its X behaviour is that of the elaborated processes rather
+than of the source text. Use it to debug the harness, and rely on the
+netlist run for the start from X.
+
+Two runs of ``make gates`` gave the following results. The first
+synthesized the netlist and the second reused it. Where the two runs
+differ, both times are given, because they vary with the load on the
+machine. The netlist is simulated with zero cell delays and no SDF, so
+these runs check function and X behaviour only, not timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Run
+     - Result
+     - Command
+   * - Synthesis of ``iol_top_build`` at ``l1-q6-t16-w4``
+     - 432,952 cells, 52,725 um^2, 22 min 18 s, 7.2 GB peak
+     - ``make gates``
+   * - Icarus compilation of the netlist
+     - 80 s and 94 s
+     - ``make gates``
+   * - ``reset_from_x`` on the netlist
+     - pass, 195 s and 291 s, every control output X before reset and
+       known from reset on
+     - ``make gates``
+   * - ``example_16qam`` on the netlist
+     - pass, 125 s, codes 7, -2, -3 and -6 at LSB 1
+     - ``make gates``
+   * - ``random_frames`` on the netlist
+     - pass, 173 s and 275 s, 14 frames
+     - ``make gates``
+   * - Simulation of the three tests on the netlist, with loading
+     - 553 s and 793 s
+     - ``make gates``
+   * - The three tests on the elaborated RTL
+     - pass, under 30 s in total
+     - ``make gates-rtl``

@@ -45,6 +45,8 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make targets` | the full accuracy and GMI measurement on the RTL, AWGN and Rayleigh fading (`TARGETS_FILTER=fading` runs the fading cases only), and the long iterative-loop runs |
 | `make error-study` | the accuracy and GMI study on the bit-exact model, AWGN and Rayleigh fading (`STUDY_CHANNELS=fading` runs one channel) |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
+| `make gates` | synthesis of the `l1-q6-t16-w4` build and the gate-level tests on its netlist in Icarus, outside CI |
+| `make gates-rtl` | the same gate-level tests on the elaborated RTL |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
 | `make builds` | the top-level regression on every build of the range set |
 | `make formal` | SymbiYosys proofs at small sizes |
@@ -73,6 +75,7 @@ that measured it.
 | Single-pass latency, one-symbol frame | at most 28 cycles | 24 cycles (20 to 24 at smaller builds) | `make test` |
 | Planted one-line faults (deliberate test bugs in copies of the RTL, `dv/mutants/table.csv`) | every row killed or waived | 30 of 30 killed | `make mutants` |
 | Line and branch coverage of the RTL, with the exclusions in `dv/coverage/exclusions.txt` | 90% | 100% lines, 100% branches, all 33 cover points hit | `make coverage` |
+| Gate-level run of the synthesized `l1-q6-t16-w4` netlist (432,952 cells) in Icarus, started from X | one top-level test passes, every control output known after reset | 16-QAM example, random frames and reset from X all pass, no unknown control output | `make gates` |
 
 `make test` runs a reduced accuracy and GMI set (400 symbols per SNR point
 and 2,000 per GMI point) so that CI stays short. The table above gives the
