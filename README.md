@@ -109,17 +109,21 @@ come from `make targets` (32 codewords of 2304 bits per point).
   the 533 MHz slow-corner timing of the complete block is not measured and
   no path has been pipelined on the strength of it. A complete flat run
   needs about 2.5 hours and 13 GB on a quiet machine.
-- `make pnr` (layout at both corners) and the gate-level check of the
-  synthesized netlist in Icarus are not built yet.
+- `make pnr` (layout at both corners) is not built yet.
 - `make formal` (SymbiYosys proofs of ordering, credits, LLR count and
   bounded progress, described in `doc/formal.rst`) is not yet part of
   `make ci`. The ingress is proved at two lanes only, and no proof bounds
   the scheduler's wait for returned credits, so progress from input to
   output is only partly proved.
-- X propagation is not checked in simulation. Verilator is two-state, so
-  the RTL carries no `$isunknown` assertions, and the check of control
-  outputs from X belongs to the gate-level run in Icarus, which is not built
-  yet.
+- X propagation is checked only at gate level. `make gates` runs three
+  short tests from X on the netlist of the `l1-q6-t16-w4` build, and no
+  other build is simulated at gate level. Verilator is two-state, so the
+  RTL suite does not see X.
+- The gate-level run uses zero cell delays and no SDF, and `make gates`
+  does not time its netlist, so it checks function and reset from X only.
+- `make gates-rtl` runs the Yosys elaboration of the RTL rather than the
+  source files, because Icarus 13 does not parse the package's named
+  assignment patterns.
 - The outcome of a SAT_COUNT write in a cycle that also counts saturated
   LLRs is not checked, because SAT_COUNT is timed to the post unit and not
   to a port.
