@@ -125,6 +125,7 @@ def build_top(build=DEFAULT_BUILD):
     sources = [TB / "public.vlt"] + rtl_sources()
     if build != DEFAULT_BUILD:
         sources = [TB / "public_build.vlt"] + rtl_sources() + [TB / "iol_top_build.sv"]
+    sources += [REPO / entry for entry in (REPO / "dv" / "formal" / "sva.f").read_text().split()]
     # Two pytest runs on one tree share the build, so they take turns
     lock = open(directory.parent / f"{directory.name}.lock", "w")
     fcntl.flock(lock, fcntl.LOCK_EX)
