@@ -88,3 +88,17 @@ bind iol_post iol_post_sva #(
     .fifo_valid_i   (fifo_valid),
     .out_valid_i    (out_valid_q)
 );
+
+bind iol_top iol_flow_sva #(
+    .Cfg(Cfg)
+) u_flow_sva (
+    .clk_i         (clk),
+    .rst_ni        (rst_sync_n),
+    .group_valid_i (u_sched.group_valid_i),
+    .group_ready_i (u_sched.group_ready_o),
+    .group_i       (u_sched.group_i),
+    .m_llr_tvalid_i(m_axis_llr_tvalid),
+    .m_llr_tready_i(m_axis_llr_tready),
+    .out_count_i   (u_post.out_count_q),
+    .credit_count_i(u_sched.credit_q)
+);
