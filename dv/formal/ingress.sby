@@ -22,7 +22,7 @@ cover: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv io
 progress: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
 prep -top iol_ingress_formal
 opt -full
-progress: chformal -assert2assume t:$check r:FLAVOR=assert %i n:*group_taken_in_time %d n:*frames_posterior %d
+progress: chformal -assert2assume t:$check r:FLAVOR=assert %i n:*group_offered_in_time %d n:*group_frame_fed %d n:*frames_posterior %d
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]

@@ -9,9 +9,7 @@ module iol_ingress_formal
     parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
     parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth,
     parameter bit Progress = 1'b0,
-    parameter bit Priors = 1'b1,
-    parameter int unsigned GroupWaitMax = 8,
-    parameter int unsigned StallMax = 9
+    parameter bit Priors = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -358,20 +356,14 @@ module iol_ingress_formal
     end
   end
 
-  // Progress premises: inputs always offered, prior frames of at most two
-  // beats, and the scheduler taking every group within GroupWaitMax cycles
-  logic [AgeWidth-1:0] group_wait_q;
+  // Progress premises: inputs always offered and prior frames of at most two beats
   logic prior_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_wait_q <= '0;
       prior_open_q <= 1'b0;
-    end else begin
-      group_wait_q <= (group_valid && !group_ready_i) ? group_wait_q + 1'b1 : '0;
-      if (s_prior_tvalid_i && s_prior_tready) begin
-        prior_open_q <= !s_prior_tlast_i;
-      end
+    end else if (s_prior_tvalid_i && s_prior_tready) begin
+      prior_open_q <= !s_prior_tlast_i;
     end
   end
 
@@ -382,21 +374,20 @@ module iol_ingress_formal
         assume (s_sym_tlast_i || (|lane_valid));
         assume (s_prior_tvalid_i);
         assume (!prior_open_q || s_prior_tlast_i);
-        assume (group_ready_i || !group_valid || 32'(group_wait_q) + 1 < GroupWaitMax);
       end
     end
   end
 
-  // Count cycles with symbols held and no group taken
-  logic [AgeWidth-1:0] stall_q;
+  // Count cycles with symbols held and no group offered
+  logic [AgeWidth-1:0] offer_gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stall_q <= '0;
-    end else if (symbols_pending == '0 || group_handshake) begin
-      stall_q <= '0;
-    end else if (stall_q != '1) begin
-      stall_q <= stall_q + 1'b1;
+      offer_gap_q <= '0;
+    end else if (symbols_pending == '0 || group_valid) begin
+      offer_gap_q <= '0;
+    end else if (offer_gap_q != '1) begin
+      offer_gap_q <= offer_gap_q + 1'b1;
     end
   end
 
@@ -407,7 +398,8 @@ module iol_ingress_formal
         assert (Priors || !(u_ingress.frame_q.profile.iterative ||
             (u_ingress.head_valid && u_ingress.head.frame.profile.iterative) ||
             (u_ingress.next_valid && u_ingress.next.frame.profile.iterative)));
-        group_taken_in_time : assert (32'(stall_q) < StallMax);
+        group_offered_in_time : assert (32'(offer_gap_q) < OfferGapMax);
+        group_frame_fed : assert (!frame_open_q || symbols_pending != '0);
       end
     end
   end

@@ -6,8 +6,6 @@ module iol_ingress_sva
 #(
     parameter iol_cfg_t Cfg = IolDefaultCfg,
     parameter type group_t = iol_group_t,
-    parameter int unsigned GroupWaitMax = 8,
-    parameter int unsigned StallMax = 9,
     localparam int unsigned Lanes = Cfg.Lanes
 ) (
     input logic clk_i,
@@ -177,29 +175,36 @@ module iol_ingress_sva
   frames_in_flight :
   assert property (frames_in_q - frames_out_q + 32'(frame_has_symbol_q) <= 4);
 
-  // Progress of posterior frames while the inputs are always offered and the
-  // scheduler takes every group in time
-  logic premises_held_q;
-  int unsigned group_wait_q;
-  int unsigned stall_q;
+  // Progress of posterior frames while the inputs are always offered. The
+  // window opens at reset or at an idle ingress, which leaves every register
+  // that forms groups as reset leaves it.
+  logic premises_q;
+  logic premises_broken;
+  logic idle;
+  int unsigned offer_gap_q;
+
+  assign idle = symbols_q.size() == 0 && !frame_started_q && !out_frame_open_q &&
+      !head_valid_i && !group_valid_i;
+  assign premises_broken = !s_sym_tvalid_i || (!s_sym_tlast_i && beat_symbols == '0) ||
+      (sym_handshake && !frame_started_q && binding.profile.iterative);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      premises_held_q <= 1'b1;
-      group_wait_q <= 0;
-      stall_q <= 0;
+      premises_q <= 1'b1;
+      offer_gap_q <= 0;
     end else begin
-      group_wait_q <= (group_valid_i && !group_ready_i) ? group_wait_q + 1 : 0;
-      stall_q <= (symbols_q.size() == 0 || group_handshake) ? 0 : stall_q + 1;
-      if (!s_sym_tvalid_i || (!s_sym_tlast_i && beat_symbols == '0) ||
-          (sym_handshake && !frame_started_q && binding.profile.iterative) ||
-          (group_valid_i && !group_ready_i && group_wait_q + 1 >= GroupWaitMax)) begin
-        premises_held_q <= 1'b0;
+      offer_gap_q <= (symbols_q.size() != 0 && !group_valid_i) ? offer_gap_q + 1 : 0;
+      if (premises_broken) begin
+        premises_q <= 1'b0;
+      end else if (idle) begin
+        premises_q <= 1'b1;
       end
     end
   end
 
-  group_taken_in_time :
-  assert property (stall_q >= StallMax |-> !premises_held_q);
+  group_offered_in_time :
+  assert property (offer_gap_q >= OfferGapMax |-> !premises_q);
+  group_frame_fed :
+  assert property (out_frame_open_q && premises_q |-> symbols_q.size() != 0);
 
 endmodule
