@@ -180,25 +180,39 @@ format-check:
 	if [ $$status -eq 0 ]; then echo "format: PASS"; fi; exit $$status
 
 # Formal proofs with SymbiYosys. Each job file names its sources relative to
-# dv/formal, so sby runs there. Any task that is not proved fails the target.
-# TMPDIR is short because the abc engine can hang under a long one.
-FORMAL_JOBS := sched order post ingress
+# dv/formal, so sby runs there. The jobs run at once, each with FORMAL_TASKS
+# tasks in parallel. A job passes only when sby returns 0 and every task in
+# its [tasks] list reports PASS, so an undecided, failed, timed-out or crashed
+# task fails the target. TMPDIR is short because the abc engine can hang
+# under a long one.
+FORMAL_JOBS := sched order post flow ingress
+FORMAL_TASKS ?= 4
 FORMAL_BUILD := $(BUILD)/formal
 
 .PHONY: formal
 
 formal:
-	@mkdir -p $(FORMAL_BUILD)
-	@status=0; for job in $(FORMAL_JOBS); do \
-	  echo "formal: $$job"; \
-	  start=$$SECONDS; \
-	  (cd dv/formal && TMPDIR=/tmp sby -f -j 2 --prefix $(CURDIR)/$(FORMAL_BUILD)/$$job $$job.sby) \
-	    > $(FORMAL_BUILD)/$$job.log 2>&1 || status=1; \
-	  grep -h "DONE (" $(FORMAL_BUILD)/$$job.log | sed 's/^SBY .*\/\([^/]*\)\] DONE/formal:   \1/' || true; \
-	  echo "formal:   $$job took $$((SECONDS - start)) s"; \
+	@rm -rf $(FORMAL_BUILD) && mkdir -p $(FORMAL_BUILD)
+	@start=$$SECONDS; \
+	for job in $(FORMAL_JOBS); do \
+	  echo "formal: $$job started"; \
+	  ( cd dv/formal; \
+	    TMPDIR=/tmp sby -f -j $(FORMAL_TASKS) --prefix $(CURDIR)/$(FORMAL_BUILD)/$$job $$job.sby \
+	      > $(CURDIR)/$(FORMAL_BUILD)/$$job.log 2>&1; \
+	    rc=$$?; \
+	    tasks=$$(sed -n '/^\[tasks\]/,/^\[options\]/p' $$job.sby | grep -c '^[a-z]'); \
+	    passed=$$(grep -c '\] DONE (PASS' $(CURDIR)/$(FORMAL_BUILD)/$$job.log); \
+	    grep -h '\] DONE (' $(CURDIR)/$(FORMAL_BUILD)/$$job.log | sed 's/^SBY .*\/\([^/]*\)\] DONE/formal:   \1/'; \
+	    if [ $$rc -eq 0 ] && [ $$passed -eq $$tasks ]; then result=PASS; else result=FAIL; fi; \
+	    echo "$$result" > $(CURDIR)/$(FORMAL_BUILD)/$$job.result; \
+	    echo "formal: $$job $$result, $$passed of $$tasks tasks proved, $$((SECONDS - start)) s" ) & \
 	done; \
-	if [ $$status -ne 0 ]; then echo "formal: FAIL, see $(FORMAL_BUILD)/<job>.log" >&2; \
-	else echo "formal: PASS"; fi; \
+	wait; \
+	status=0; for job in $(FORMAL_JOBS); do \
+	  grep -qx PASS $(FORMAL_BUILD)/$$job.result 2>/dev/null || { echo "formal: $$job failed, see $(FORMAL_BUILD)/$$job.log" >&2; status=1; }; \
+	done; \
+	echo "formal: took $$((SECONDS - start)) s"; \
+	if [ $$status -ne 0 ]; then echo "formal: FAIL" >&2; else echo "formal: PASS"; fi; \
 	exit $$status
 
 clean:
