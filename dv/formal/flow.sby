@@ -13,20 +13,13 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top iol_flow_formal iol_pkg.sv iol_formal_pkg.sv iol_delay.sv iol_maxstar_cut.sv iol_sched.sv iol_fold.sv iol_regarray.sv iol_llr_fifo.sv iol_post.sv iol_group_assume.sv iol_flow_formal.sv
+read_slang -D SYNTHESIS --top iol_flow_formal iol_pkg.sv iol_formal_pkg.sv iol_sched.sv iol_group_assume.sv iol_flow_formal.sv
 prep -top iol_flow_formal
-opt -full
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]
 ../../rtl/iol_pkg.sv
 iol_formal_pkg.sv
-../../rtl/iol_delay.sv
-iol_maxstar_cut.sv
 ../../rtl/iol_sched.sv
-../../rtl/iol_fold.sv
-../../rtl/iol_regarray.sv
-../../rtl/iol_llr_fifo.sv
-../../rtl/iol_post.sv
 iol_group_assume.sv
 iol_flow_formal.sv

@@ -68,13 +68,14 @@ package iol_formal_pkg;
     return flow_result_latency(cfg) + 1;
   endfunction
 
-  // Takes after a group before a beat holding its last LLR is complete
+  // Takes after a group before the beat holding its last LLR is complete. A
+  // group may hold one symbol, so the fewest LLRs of a slot is the smallest m.
   function automatic int unsigned flow_fill_groups(iol_cfg_t cfg);
     symbol_table_t symbols = symbol_table(cfg);
     int unsigned   fewest = SlotLlrs;
     for (int unsigned mode = 0; mode < ModeCount; mode++) begin
       if (symbols[mode] != '0) begin
-        fewest = min_u(fewest, 32'(symbols[mode]) * (mode % 16));
+        fewest = min_u(fewest, mode % 16);
       end
     end
     return (SlotLlrs - 1 + fewest - 1) / fewest;

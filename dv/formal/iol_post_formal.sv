@@ -2,12 +2,13 @@
 
 module iol_post_formal
   import iol_pkg::*;
+  import iol_formal_pkg::*;
 #(
     parameter int unsigned Lanes = IolDefaultCfg.Lanes,
     parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
     parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
     parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth,
-    parameter int unsigned BeatAgeMax = 6
+    parameter int unsigned BeatAgeMax = PostLatency
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -386,6 +387,31 @@ module iol_post_formal
       post_watch_age_queued :
       assert (ready_low_seen_q || !watch_armed_q || !watch_in_queue ||
           32'(watch_age_q) + 32'(watch_queued) < BeatAgeMax);
+    end
+  end
+
+  // Return every credit of a result within PostLatency cycles
+  logic [PostLatency-1:0][1:0] recent_credits_q;
+  logic [CreditSumWidth-1:0] recent_credits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_credits_q <= '0;
+    end else begin
+      recent_credits_q <= {recent_credits_q[PostLatency-2:0], result_valid_i ? fold.tag.credits : 2'd0};
+    end
+  end
+
+  always_comb begin
+    recent_credits = '0;
+    for (int unsigned age = 0; age < PostLatency; age++) begin
+      recent_credits += CreditSumWidth'(recent_credits_q[age]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      post_credits_back_in_time : assert (ready_low_seen_q || credits_held_q <= recent_credits);
     end
   end
 

@@ -2,10 +2,11 @@
 
 module iol_post_sva
   import iol_pkg::*;
+  import iol_formal_pkg::*;
 #(
     parameter iol_cfg_t Cfg = IolDefaultCfg,
     parameter type fold_t = iol_fold_t,
-    parameter int unsigned BeatAgeMax = 6,
+    parameter int unsigned BeatAgeMax = PostLatency,
     localparam int unsigned KeepWidth = SlotLlrs * Cfg.LlrWidth / 8,
     localparam int unsigned LevelWidth = $clog2(OutFifoDepth) + 1
 ) (
@@ -195,6 +196,28 @@ module iol_post_sva
       cycle_q - beat_front.formed <= BeatAgeMax);
   post_queue_short :
   assert property (!ready_low_seen_q |-> fifo_level_i <= LevelWidth'(1));
+
+  // Credits of the last PostLatency results
+  logic [PostLatency-1:0][1:0] recent_credits_q;
+  int unsigned recent_credits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_credits_q <= '0;
+    end else begin
+      recent_credits_q <= {recent_credits_q[PostLatency-2:0], fold_result ? fold_i.tag.credits : 2'd0};
+    end
+  end
+
+  always_comb begin
+    recent_credits = 0;
+    for (int unsigned age = 0; age < PostLatency; age++) begin
+      recent_credits += 32'(recent_credits_q[age]);
+    end
+  end
+
+  post_credits_back_in_time :
+  assert property (!ready_low_seen_q |-> 32'(credits_held_q) <= recent_credits);
 
   // Reference and packer agree
   post_fill_agrees :
