@@ -4,13 +4,13 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 16
 cover: mode cover
 cover: depth 40
 timeout 300
 
 [engines]
-prove: abc pdr
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top iol_flow_formal iol_pkg.sv iol_formal_pkg.sv iol_sched.sv iol_group_assume.sv iol_flow_formal.sv

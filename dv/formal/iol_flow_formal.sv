@@ -135,9 +135,23 @@ module iol_flow_formal
     end
   end
 
+  logic window_clear;
+
+  always_comb begin
+    window_clear = 1'b1;
+    for (int unsigned age = 0; age < ResultLatencyMax; age++) begin
+      if (age < 32'(group_wait_q) && recent_credits_q[age] != '0) begin
+        window_clear = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       flow_group_taken_in_time : assert (32'(group_wait_q) < GroupWaitMax);
+      flow_wait_window_clear : assert (window_clear);
+      flow_credit_balance :
+      assert (CreditSumWidth'(u_sched.credit_q) + credits_out_q == CreditSumWidth'(OutFifoDepth));
     end
   end
 
@@ -182,6 +196,7 @@ module iol_flow_formal
   always_comb begin
     if (rst_ni) begin
       flow_beat_filled_in_time : assert (!watching_q || 32'(fill_takes_q) < FillGroupsMax);
+      flow_fill_counted : assert (!watching_q || 32'(fill_takes_q) < 32'(frame_fill_q));
     end
   end
 
