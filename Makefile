@@ -186,7 +186,7 @@ format-check:
 # task fails the target. TMPDIR is short because the abc engine can hang
 # under a long one.
 FORMAL_JOBS := sched order post flow ingress
-FORMAL_TASKS ?= 4
+FORMAL_TASKS ?= 8
 FORMAL_BUILD := $(BUILD)/formal
 
 .PHONY: formal

@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 16
 cover: mode cover
 cover: depth 40
-timeout 300
+timeout 900
 
 [engines]
 smtbmc bitwuzla

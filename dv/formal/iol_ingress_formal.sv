@@ -356,6 +356,39 @@ module iol_ingress_formal
     end
   end
 
+  // Number the held symbols in order: the offered group, the rest of the
+  // head beat, then the next beat. These invariants let the proof close at
+  // three and four lanes.
+  logic [Lanes-1:0] offer_numbered;
+  logic [Lanes-1:0] head_numbered;
+  logic [Lanes-1:0] next_numbered;
+  symbol_index_t head_base;
+  symbol_index_t next_base;
+
+  assign head_base = symbols_out_q + (group_valid ? SymbolWidth'(group.sym_count) : '0);
+  assign next_base = head_base +
+      (u_ingress.head_valid ? SymbolWidth'(u_ingress.head.count - u_ingress.position_q) : '0);
+
+  always_comb begin
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      offer_numbered[i] = !group_valid || 3'(i) >= group.sym_count ||
+          SymbolWidth'(group.sym[i].z_i) == symbols_out_q + SymbolWidth'(i);
+      head_numbered[i] = !u_ingress.head_valid || 3'(i) < u_ingress.position_q ||
+          3'(i) >= u_ingress.head.count || SymbolWidth'(u_ingress.head.sym[i].z_i) ==
+          head_base + SymbolWidth'(i) - SymbolWidth'(u_ingress.position_q);
+      next_numbered[i] = !u_ingress.next_valid || 3'(i) >= u_ingress.next.count ||
+          SymbolWidth'(u_ingress.next.sym[i].z_i) == next_base + SymbolWidth'(i);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      held_offer_numbered : assert (&offer_numbered);
+      held_head_numbered : assert (&head_numbered);
+      held_next_numbered : assert (&next_numbered);
+    end
+  end
+
   // Progress premises: inputs always offered and prior frames of at most two beats
   logic prior_open_q;
 
