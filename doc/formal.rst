@@ -1,29 +1,37 @@
 Formal verification
 ===================
 
-The control path of Iola-SDM is proved with SymbiYosys in four jobs, one per
-part of the block: the scheduler, the tag path from issue to the fold
-output, the post unit and the ingress. Each job wraps the real RTL in a
-harness (``dv/formal/iol_*_formal.sv``) whose free inputs are constrained by
-what the neighbouring unit guarantees. The datapath is cut, because no
-control decision reads a metric or an LLR value, so the proofs say nothing
-about numerics. Those are covered by the simulation tests.
+The control path of Iola-SDM is proved with SymbiYosys in five jobs: the
+scheduler, the tag path from issue to the fold output, the post unit, the
+scheduler's flow against the credits returned behind it, and the ingress.
+Each job wraps the real RTL in a harness (``dv/formal/iol_*_formal.sv``)
+whose free inputs are constrained by what the neighbouring unit guarantees.
+No control decision reads a metric, a prior or an LLR value, so the
+datapath is cut: symbol and prior payloads are tied to zero and the fold
+sees zero metrics. The metric units are replaced by the tag delay line that
+runs beside them in iol_top. The proofs therefore say nothing about
+numerics, which the simulation tests cover.
 
 Yosys reads only immediate assertions of one expression, so every property
 in a harness is written that way with its own auxiliary logic. Each property
-also exists as concurrent SVA in a checker that is bound into the design and
-runs in the Verilator simulation (see `Checkers in simulation`_).
+also exists as concurrent SVA in a checker that ``make test`` binds into the
+design (see `Checkers in simulation`_).
 
 Running the proofs
 ------------------
 
-Run ``make formal``. It runs every job under ``build/formal``, prints one
-line per task, and fails if any task is not proved, including a task that
-ends undecided or runs past its 300 s limit. A job file names its sources
-relative to ``dv/formal``, so you must start ``sby`` from there if you run a
-job by hand::
+Run ``make formal``. It starts every job at once, each with
+``FORMAL_TASKS`` tasks in parallel (8 by default), prints one line per task
+and one per job, and fails if any task does not end in PASS. A task that
+ends undecided, fails, crashes or runs past the job's time limit fails the
+target. A job file names its sources relative to ``dv/formal``, so you must
+start ``sby`` from there if you run a job by hand::
 
-   cd dv/formal && sby -f -j 2 --prefix ../../build/formal/post post.sby
+   cd dv/formal && sby -f -j 8 --prefix ../../build/formal/flow flow.sby
+
+Every proof below is unbounded except the ingress tasks ``bmc_l3`` and
+``bmc_l4`` (see `Sizes`_). k-induction tasks give their induction depth k,
+and abc pdr needs none.
 
 .. list-table::
    :header-rows: 1
@@ -32,41 +40,71 @@ job by hand::
      - Units
      - Build
      - Tasks and engines
-     - Run time
    * - ``sched``
      - iol_sched
      - default
      - ``prove`` (abc pdr), ``cover`` (smtbmc bitwuzla, 24 steps)
-     - 13 s
    * - ``order``
      - iol_sched, tag delay, iol_fold
      - default
      - ``prove`` (k-induction, smtbmc bitwuzla, k = 4), ``cover`` (40 steps)
-     - 140 s
    * - ``post``
      - iol_post with iol_llr_fifo
      - default
-     - ``lemma`` (abc pdr), ``prove`` (k-induction, smtbmc bitwuzla, k = 8),
-       ``cover`` (44 steps)
-     - 15 s
+     - ``lemma`` (abc pdr), ``prove`` (k-induction, smtbmc bitwuzla,
+       k = 8), ``cover`` (44 steps)
+   * - ``flow``
+     - iol_sched
+     - default
+     - ``prove`` (k-induction, smtbmc bitwuzla, k = 16), ``cover`` (40
+       steps)
    * - ``ingress``
      - iol_ingress with iol_skid and iol_prior_gearbox
-     - Lanes 2, other fields default
-     - ``prove`` (abc pdr), ``progress`` (k-induction, smtbmc bitwuzla,
-       k = 14), ``cover`` (16 steps)
-     - 142 s
+     - Lanes 1 to 4, other fields default
+     - ``prove_*`` and ``progress_*`` (abc pdr), ``bmc_l3`` and
+       ``bmc_l4`` (smtbmc bitwuzla, 8 steps), ``cover_l2`` (16 steps),
+       listed under `Sizes`_
 
-The whole target took 310 s with two tasks in parallel. Every proof is
-unbounded. The cover tasks show that the assumptions leave the interesting
-cases reachable: a four-pass symbol, a single-pass slot four idle cycles
-after a multi-pass symbol, the scheduler out of credits, two beats packed in
-one cycle, a full output FIFO, a beat that leaves exactly at its bound, a
-frame closed by an empty ``tlast`` beat, a beat split into two groups and an
-empty frame.
+All 22 tasks passed in one run of ``make formal``, which took 618 s with
+every job started at once. The machine had 8 cores and was shared with
+other builds at a load average of 36 to 56, so the times below are upper
+figures, and on a quiet machine the target takes less.
 
-The ingress is proved at two lanes because at four lanes the proof does not
-close within ten minutes. Two lanes with 4096-QAM still split a beat into
-one-symbol groups and pack two-symbol groups.
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Tasks
+     - Longest task
+     - Job time
+   * - ``sched``
+     - 2
+     - ``prove``, 339 s
+     - 341 s
+   * - ``order``
+     - 2
+     - ``cover``, 546 s
+     - 547 s
+   * - ``post``
+     - 3
+     - ``prove``, 216 s
+     - 218 s
+   * - ``flow``
+     - 2
+     - ``cover``, 243 s
+     - 245 s
+   * - ``ingress``
+     - 13
+     - ``prove_l2``, 615 s
+     - 618 s
+
+The cover tasks show that the assumptions leave the interesting cases
+reachable: a four-pass symbol, a single-pass slot four idle cycles after a
+multi-pass symbol, the scheduler out of credits, two beats packed in one
+cycle, a full output FIFO, a beat that leaves exactly at its bound, a frame
+closed by an empty ``tlast`` beat, a beat split into two groups, an empty
+frame, a group refused for lack of credits, and a group whose beat is
+completed only by the 31st group after it.
 
 Properties
 ----------
@@ -147,9 +185,22 @@ duplicates, reorders or rebinds anything shows up as a wrong number.
 Progress
 --------
 
-The post and ingress bounds below hold while the output has been ready
-since reset. The scheduler bound needs only two free credits. For the three
-wait bounds the next smaller value fails.
+Every symbol accepted on ``s_axis_sym`` leaves on ``m_axis_llr`` within a
+bound, under these premises:
+
+- ``m_axis_llr_tready`` is held high,
+- ``s_axis_sym_tvalid`` is held high and every beat carries a symbol or
+  ``tlast``,
+- every frame is posterior (no profile has ITERATIVE set).
+
+The input premise is needed because the LLRs of a beat that is not full
+wait for the next result of their frame, and because the ingress releases
+the group holding a beat's last symbol only when it has seen the next beat.
+The bound is put together from the proved bounds below. Each is derived
+from the pipeline, and its value is computed in ``iol_formal_pkg`` from the
+``iol_pkg`` constants, so a change of ``MetricLatency``, ``MaxStarLatency``
+or the fold depth moves every bound with it. The values are those of the
+default build.
 
 .. list-table::
    :header-rows: 1
@@ -157,32 +208,167 @@ wait bounds the next smaller value fails.
    * - Property
      - Job
      - Bound
-   * - ``sched_group_taken_in_time``
-     - sched
-     - An offered group waits at most 7 cycles while at least two credits
-       are free.
+     - Default
+   * - ``group_offered_in_time``
+     - ingress
+     - While the ingress holds a symbol, no group is offered for at most
+       ``OfferGapMax`` - 1 cycles.
+     - 1
+   * - ``group_frame_fed``
+     - ingress
+     - While a frame is open on the scheduler side, the ingress holds a
+       symbol of it.
+     -
+   * - ``post_credits_back_in_time``
+     - post
+     - Every credit of a result has returned ``PostLatency`` cycles after
+       the result reaches the post unit.
+     - 6
    * - ``post_beat_out_in_time``
      - post
-     - A beat leaves the output at most 6 cycles after the result that
+     - A beat leaves at most ``PostLatency`` cycles after the result that
        completes it reaches the post unit.
-   * - ``post_queue_short``
-     - post
-     - The output FIFO holds at most one beat.
-   * - ``group_taken_in_time``
-     - ingress
-     - With symbols held, a group is taken at least every 9 cycles, for
-       posterior frames, while the symbol input is always valid, every beat
-       carries a symbol or ``tlast``, and the scheduler lets a group wait at
-       most 7 cycles.
+     - 6
+   * - ``flow_group_taken_in_time``
+     - flow
+     - An offered group is refused at most ``GroupWaitMax`` - 1 cycles,
+       when every credit of a take returns within R cycles.
+     - 30
+   * - ``flow_beat_filled_in_time``
+     - flow
+     - The beat holding a group's last LLR is complete at most
+       ``FillGroupsMax`` takes after the group.
+     - 31
 
-At most 3 x Lanes symbols are held in the ingress (``symbols_in_flight``),
-so under the same premises an accepted symbol reaches the scheduler within
-six group handshakes, or 54 cycles, at two lanes. Between the scheduler and
-the post unit the pipeline has a fixed latency. A slot reaches the fold
-output 16 cycles after it leaves the scheduler, and the last pass of a
-multi-pass symbol 20 cycles after it leaves. LLRs of a beat that is not yet
-full wait for the next result of their frame. The wait of the scheduler for
-returned credits is not bounded by any proof (see `Limits`_).
+The values follow from the pipeline in this way.
+
+- Result latency R. A group taken in cycle t is a slot in cycle t+1. Its
+  last pass is a slot in cycle t+P, where P is the largest pass count of
+  the build (4 at the default), and reaches the fold output
+  ``MetricLatency`` + ``fold_latency`` cycles later, plus
+  ``MultiPassExtra`` for the pass fold when the build has multi-pass modes.
+  These delays are fixed by the delay lines that the ``order`` job follows
+  stage by stage. The post unit takes five stages to the output register,
+  and the second of two beats completed together leaves one cycle later
+  through the FIFO (``PostLatency`` = 6). So R = P + ``MetricLatency`` +
+  ``fold_latency`` + ``MultiPassExtra`` + ``PostLatency`` = 4 + 6 + 10 + 4 +
+  6 = 30. With the post bounds, every credit of a take has returned and
+  every beat its result completes has left by cycle t+R. The ``flow`` job
+  takes the credit part of this as its assumption.
+- Wait for credits, ``GroupWaitMax`` = R + 1. A refused group holds up
+  every later group, so no slot issues while it waits. All credits held
+  downstream belong to takes before the wait began, so they are back R
+  cycles after the youngest of them, and the scheduler sees a returned
+  credit one cycle later. The wait for the passes of a multi-pass symbol
+  and for the gap behind it ends sooner.
+- Offer gap, ``OfferGapMax`` = 2. When a take empties the group register,
+  the ingress releases the next group in the same cycle if the head beat
+  holds one, and a beat accepted on the port is released from the skid
+  buffer in the next cycle.
+- Fill groups F. A group can hold a single symbol (a partial beat, or the
+  last group of a beat), so a slot carries at least the smallest m of the
+  build, which is 1 for the two-point table. A beat holds 32 LLRs, so
+  F = 31.
+
+These bounds chain as follows. Each further take of an open frame comes at
+most ``OfferGapMax`` - 1 + ``GroupWaitMax`` = R + 2 = 32 cycles after the
+previous one. The last LLR of a group therefore leaves at most F x 32 + R =
+1022 cycles after its take. At most 3 x Lanes symbols are held in the
+ingress (``symbols_in_flight``), so an accepted symbol's group is taken
+after at most 3 x Lanes takes, the first within 32 cycles of the handshake.
+An accepted symbol therefore leaves within (3 x Lanes + F) x 32 + R cycles,
+1406 at the default build. This bound is derived, not measured, and it is
+far from tight: the long credit wait only follows a run of one-slot frames,
+a run of one-LLR slots fills a beat without any credit wait, and the
+longest result path never completes two beats. The chain has
+no circular assumption: the ingress bounds need no premise on the
+scheduler, the ``flow`` job assumes only the downstream credit return, and
+the post bounds need only the ready output.
+
+The scheduler job keeps its own bound (``sched_group_taken_in_time``: an
+offered group waits at most 7 cycles while at least two credits are free),
+and the post job bounds its FIFO (``post_queue_short``: it holds at most
+one beat while the output has been ready since reset).
+
+Sizes
+-----
+
+The ingress is the only unit whose control depends on the lane count. The
+lane count sets the lane compaction, the number of groups a beat splits
+into (up to four one-symbol groups at four lanes), the group sizes S of the
+modes and the position of a group in its beat. The other build fields only
+change which modes are legal and their S, and the harness takes those from
+the same package functions as the RTL. The ingress job therefore proves the
+ingress at every lane count a build can have, 1 to 4, with the default
+maximum order and table depth. These give S = 1, 2 and 4 (and 3 at three
+lanes), so every split of a beat occurs: one group, equal groups, a shorter
+last group, and four one-symbol groups.
+
+At one and two lanes every safety property and both progress bounds are
+proved unbounded, with iterative and posterior frames for the safety
+properties. At three and four lanes abc pdr does not close on every
+property within the time limit. There, the properties that close are
+proved unbounded in tasks of their own, and the remaining safety
+properties are checked to a bounded depth of 8 cycles. Eight cycles from
+reset reach a frame binding, a beat split into up to four groups and the
+look-ahead on the beat after it, but they are not shown to reach every
+state, so the bounded tasks do not prove those properties. The unbounded
+tasks at three and four lanes take posterior frames only. A group of an
+iterative frame differs only in that its release can be held back until
+its priors are aligned, and a held-back release leaves the step through the
+beat (position, group index and the pop of the beat) unchanged. The proofs
+at one and two lanes cover held-back releases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Lanes
+     - Frames
+     - Properties
+     - Proof
+   * - ``prove_l1``, ``prove_l2``
+     - 1, 2
+     - all
+     - every safety property
+     - unbounded
+   * - ``prove_l3a``, ``prove_l4a``
+     - 3, 4
+     - posterior
+     - ``group_held``, ``group_size``
+     - unbounded
+   * - ``prove_l3d``, ``prove_l4d``
+     - 3, 4
+     - posterior
+     - ``group_frame_kept``, ``group_frame_whole``
+     - unbounded
+   * - ``bmc_l3``, ``bmc_l4``
+     - 3, 4
+     - all
+     - every safety property
+     - bounded, 8 cycles
+   * - ``progress_l1``, ``progress_l2``
+     - 1, 2
+     - posterior
+     - ``group_offered_in_time``, ``group_frame_fed``
+     - unbounded
+   * - ``progress_l3o``, ``progress_l4o``
+     - 3, 4
+     - posterior
+     - ``group_offered_in_time``
+     - unbounded
+   * - ``cover_l2``
+     - 2
+     - all
+     - the cover points
+     - 16 steps
+
+The symbol order, the frame flags and counts and ``group_frame_fed`` are
+therefore proved at one and two lanes only, and the progress bound of an
+accepted symbol is proved at one and two lanes and at the default build for
+everything behind the ingress. The ``held_*_numbered`` invariants number
+every held symbol and are meant to let those proofs close at three and four
+lanes, which they do not yet do within the limit.
 
 Assumptions
 -----------
@@ -198,11 +384,11 @@ the table says otherwise.
      - Guaranteed by
    * - An offered group is held until taken, has one to S symbols, and
        its ``first`` flag and frame binding follow the previous group.
-     - sched, order
+     - sched, order, flow
      - ingress (``group_held``, ``group_size``, ``group_first_flag``,
        ``group_frame_whole``)
    * - Credits returned never exceed the credits held downstream.
-     - sched, order
+     - sched, order, flow
      - post (``post_credit_balance``)
    * - Results arrive in order with 1 to 32 LLRs, 2 credits on a frame's
        last result and 1 otherwise, one profile index per frame, and never
@@ -210,8 +396,17 @@ the table says otherwise.
      - post
      - sched (``sched_llr_count``, ``sched_credits``,
        ``sched_credit_balance``) and order (``fold_result_in_order``)
+   * - Every credit of a take returns within R cycles.
+     - flow
+     - the fixed delay from issue to the fold output (order) and
+       ``post_credits_back_in_time`` (post), while ``m_axis_llr_tready`` is
+       held high
+   * - The symbol input is always valid with a symbol or ``tlast`` in every
+       beat, and frames are posterior.
+     - ingress ``progress``
+     - Nothing. These are premises of the progress bound.
    * - Every profile has a legal constellation for the build.
-     - sched, order, ingress
+     - sched, order, flow, ingress
      - iol_regs, which refuses an illegal profile write with PSLVERR
        (register tests)
    * - Input beats on both streams are held until taken.
@@ -222,8 +417,8 @@ the table says otherwise.
      - Nothing. Resets in mid-traffic are covered by simulation only.
 
 The ``post`` job first proves ``post_queue_short`` on its own with abc pdr
-and then uses it as an assumption in its k-induction. The ``ingress``
-``progress`` task uses the safety properties proved by its ``prove`` task
+and then uses it as an assumption in its k-induction. The ingress
+``progress`` tasks use the safety properties proved by the ``prove`` tasks
 the same way.
 
 Limits
@@ -233,29 +428,46 @@ The proofs do not cover the following, which simulation covers instead:
 
 - the LLR values, because the datapath is cut
 - a reset after the first cycle
-- the ingress at three or four lanes
 - progress of iterative frames, whose groups also wait for priors
-- a bound on how long the scheduler waits for credits when the output is
-  always ready, which needs the credit loop through all units at once
+- progress while ``m_axis_llr_tready`` is ever low
+
+At three and four lanes the ingress's symbol order, frame flags and
+counts, ``symbols_in_flight`` and ``group_frame_fed`` are checked to 8
+cycles only (see `Sizes`_). Simulation, with the SVA twins, covers them at
+three and four lanes on the default build and the three-lane build of
+``tests/test_builds.py``.
 
 Checkers in simulation
 ----------------------
 
 The SVA checkers (``dv/formal/iol_*_sva.sv``) are bound into iol_ingress,
-iol_sched, iol_post and iol_top by ``dv/formal/iol_formal_bind.sv``. They
-assert the same properties and check each assumption as an assertion. In
-simulation they compare against queues of every accepted symbol and every
-expected beat instead of one followed item, so the auxiliary invariants that place
-the followed beat (``post_watch_*``, ``post_out_keep``) and the progress
-lemma ``frames_posterior`` have no twin. The testbench build of
-``dv/tb/sim.py`` does not include them yet, so ``make test`` does not run
-them. To include them, add ``dv/formal/sva.vlt`` and the files listed in
-``dv/formal/sva.f`` to the Verilator build of iol_top.
+iol_sched, iol_post and iol_top by ``dv/formal/iol_formal_bind.sv``, and
+``dv/tb/sim.py`` compiles the files listed in ``dv/formal/sva.f`` into every
+top-level Verilator build, so ``make test``, ``make coverage`` and the
+mutant runs check them. They assert the same properties and check each
+assumption as an assertion. In simulation they compare against queues of
+every accepted symbol, every taken group and every expected beat instead of
+one followed item, so the auxiliary invariants that place the followed item
+(``post_watch_*``, ``post_out_keep``) and the
+progress lemma ``frames_posterior`` have no twin. A progress twin checks
+its bound only while the premises of its proof have held since reset or
+since the unit was last idle, which leaves the unit's control registers as
+reset leaves them.
 
-The checkers were run in this way once, outside ``make test``, on all 67
-top-level cases of the default build, and every case passed with them. The other shipped builds were only
-linted with them. As a check that they can fail, the
-scheduler gap after a multi-pass symbol was shortened from four cycles to
-three in a copy of the RTL. The ``order`` job then failed in its base case,
-and in simulation ``tags_gap_held`` fired in
-``top_table.py::mode_switching``.
+FILL twins results.
+
+Planted violations
+~~~~~~~~~~~~~~~~~~
+
+``python3 dv/formal/plant_twins.py`` shows that every twin can fire. It
+copies ``rtl/`` and ``dv/`` into ``build/twin_plants``, plants a violation
+in every twin of the copy, and runs six top-level tests there. These are
+deliberate test bugs in a copy, never a switch in the product. A planted
+twin reports its first failure and the run goes on, so one run shows them
+all. The script fails if any twin does not fire. A safety twin is planted by
+forcing its consequent false, which fires at the first cycle its
+antecedent holds, or by negating a check without an antecedent. A progress
+twin holds vacuously outside its premises, so its plant lowers its bound
+instead, which fires only when a test meets the premises.
+
+FILL table.

@@ -297,6 +297,21 @@ The latency from the ``s_axis_sym`` handshake of a one-symbol frame to the
 ``m_axis_llr_tready`` high, is at most 28 cycles for every single-pass mode
 (see the latency table in the architecture document).
 
+Every accepted symbol leaves on ``m_axis_llr`` within a bounded number of
+cycles after its ``s_axis_sym`` handshake, provided that
+``m_axis_llr_tready`` is held high, ``s_axis_sym_tvalid`` is held high with
+a symbol or ``tlast`` in every beat, and every frame is posterior. The input
+condition matters because LLRs that do not fill a beat wait for the next
+symbols of their frame or for its end. The bound is (3 Lanes + F)(R + 2) + R
+cycles, where R is the latency from a group's issue to its last beat and F
+the number of further slots that can be needed to fill that beat. At every
+build F = 31, and at the default build R = 30, so the bound is 1406 cycles.
+It is an upper bound put together from proved bounds in the formal
+verification document, and it is far above the latency of a steady stream.
+At three and four lanes part of the ingress share of it is checked to a
+bounded depth only. With ``tready`` low at times, or with priors, no bound
+is stated.
+
 Register map
 ------------
 

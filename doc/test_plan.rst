@@ -28,6 +28,8 @@ Running the checks
    * - ``make coverage``
      - the fold testbench and the top-level suite on coverage builds, then
        the coverage report and the cover points below
+   * - ``make formal``
+     - the SymbiYosys proofs of ``doc/formal.rst``
 
 Features and their tests
 ------------------------
@@ -142,6 +144,15 @@ Features and their tests
        ``tests/top_perf.py::square_rates_with_priors``,
        ``tests/top_perf.py::table_rates``,
        ``tests/top_perf.py::single_pass_latency``
+   * - Order and LLR count across passes, credits, nothing lost or
+       duplicated, and progress within a bound
+     - ``make formal`` (every job), and the SVA twins of its properties,
+       which every top-level test runs
+   * - Control outputs known after reset from X
+     - The gate-level run of the synthesized netlist from X in Icarus, a
+       make target outside CI. The RTL carries no ``$isunknown`` checks,
+       because Verilator is two-state and such a check can never fail
+       there.
 
 Cover points
 ------------
