@@ -448,13 +448,22 @@ mutant runs check them. They assert the same properties and check each
 assumption as an assertion. In simulation they compare against queues of
 every accepted symbol, every taken group and every expected beat instead of
 one followed item, so the auxiliary invariants that place the followed item
-(``post_watch_*``, ``post_out_keep``) and the
-progress lemma ``frames_posterior`` have no twin. A progress twin checks
-its bound only while the premises of its proof have held since reset or
-since the unit was last idle, which leaves the unit's control registers as
-reset leaves them.
+(``post_watch_*``, ``post_out_keep``, ``held_*_numbered``), the lemmas of
+the flow proof (``flow_credit_balance``, ``flow_wait_window_clear``,
+``flow_fill_counted``) and the progress lemma ``frames_posterior`` have no
+twin. A progress twin checks its bound only while the premises of its proof
+have held since reset or since the unit was last idle, which leaves the
+unit's control registers as reset leaves them. The flow checker also checks
+two bounds that are put together from several jobs rather than proved by one
+(``flow_llrs_out_in_time``, R after the take that completes a group's beat,
+and ``flow_group_out_in_time``, F x 32 + R after its own take).
 
-FILL twins results.
+With the checkers compiled in, the 23 top-level cases selected by
+``python3 -m pytest -v dv/tests/test_top.py -k "top_square_4096 or
+top_table or top_priors or top_reset"`` all passed on the real RTL (43
+minutes with the Verilator build, on the shared machine). The rest of
+``make test``, ``make coverage`` and the other builds were not run with the
+checkers as part of this change.
 
 Planted violations
 ~~~~~~~~~~~~~~~~~~
@@ -470,4 +479,89 @@ antecedent holds, or by negating a check without an antecedent. A progress
 twin holds vacuously outside its premises, so its plant lowers its bound
 instead, which fires only when a test meets the premises.
 
-FILL table.
+The last run planted 58 twins, and each fired in the test named below, the
+first of the six to reach it. A negated check fires in the first cycle
+after reset, so its row shows only that the twin is compiled in and
+evaluated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Twins
+     - Planted fault
+     - Test that fired them
+   * - iol_ingress_sva
+     - ``group_offered_in_time``
+     - bound lowered to 1
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_ingress_sva
+     - ``frames_in_flight``, ``symbols_held``, ``symbols_in_flight``
+     - check negated
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_ingress_sva
+     - ``group_first_flag``, ``group_frame_fed``, ``group_frame_kept``,
+       ``group_last_flag``, ``group_single_beat``, ``group_single_frame``,
+       ``group_size``, ``group_symbols_in_order``
+     - consequent forced false
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_ingress_sva
+     - ``group_held``
+     - consequent forced false
+     - ``tests/top_table.py::multipass_backpressure``
+   * - iol_sched_sva
+     - ``sched_group_taken_in_time``
+     - bound lowered to 1
+     - ``tests/top_table.py::multipass_backpressure``
+   * - iol_sched_sva
+     - ``credits_returned_held``, ``sched_credit_balance``,
+       ``sched_seq_counted``
+     - check negated
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_sched_sva
+     - ``group_first_flag``, ``group_frame_whole``, ``group_size``,
+       ``sched_credits``, ``sched_issue_with_credits``, ``sched_llr_count``,
+       ``sched_multi_gap``, ``sched_one_slot_per_group``,
+       ``sched_pass_count``, ``sched_seq_consecutive``,
+       ``sched_slot_fields``, ``sched_slot_from_issue``
+     - consequent forced false
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_sched_sva
+     - ``group_held``, ``sched_pass_follows``, ``sched_pass_preceded``
+     - consequent forced false
+     - ``tests/top_table.py::multipass_backpressure``
+   * - iol_order_sva
+     - ``fold_paths_apart``, ``fold_symbols_counted``, ``tags_consistent``,
+       ``tags_gap_held``, ``tags_not_overtaken``, ``tags_numbered``
+     - check negated
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_order_sva
+     - ``fold_result_final``, ``fold_result_in_order``
+     - consequent forced false
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_post_sva
+     - ``post_beats_in_stages``, ``post_beats_queued``,
+       ``post_beats_within_credits``, ``post_credit_balance``,
+       ``post_fifo_no_overflow``, ``post_fill_agrees``,
+       ``post_order_flag_clear``
+     - check negated
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_post_sva
+     - ``post_beat_matches``, ``post_beat_not_invented``,
+       ``post_credits_back_in_time``, ``post_fifo_no_underflow``,
+       ``post_output_held``, ``post_queue_short``
+     - consequent forced false
+     - ``tests/top_square.py::square_4096qam``
+   * - iol_post_sva
+     - ``post_beat_out_in_time``
+     - consequent forced false
+     - ``tests/top_table.py::mode_switching``
+   * - iol_flow_sva
+     - ``flow_beat_filled_in_time``, ``flow_group_out_in_time``,
+       ``flow_llrs_out_in_time``
+     - bound lowered to 0
+     - ``tests/top_table.py::mode_switching``
+   * - iol_flow_sva
+     - ``flow_group_taken_in_time``
+     - bound lowered to 1
+     - ``tests/top_table.py::mode_switching``

@@ -107,7 +107,7 @@ def main():
     with open(COPY / "plant.log", "w") as log:
         for line in process.stdout:
             log.write(line)
-            run = re.match(r"run: (\S+) seed", line)
+            run = re.search(r"run: (\S+) seed", line)
             if run:
                 test = run.group(1)
                 print(f"plant: running {test}", flush=True)
