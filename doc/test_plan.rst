@@ -40,6 +40,8 @@ Running the checks
        its netlist in Icarus, outside CI
    * - ``make gates-rtl``
      - the gate-level tests on the elaborated RTL of the same build
+   * - ``make formal``
+     - the SymbiYosys proofs of ``doc/formal.rst``
 
 Features and their tests
 ------------------------
@@ -180,6 +182,15 @@ Features and their tests
        ``tests/top_loop.py::loop_sp_8psk``,
        ``tests/top_loop.py::loop_priors_first``,
        ``model/test_ldpc.py``
+   * - Order and LLR count across passes, credits, nothing lost or
+       duplicated, and progress within a bound
+     - ``make formal`` (every job), and the SVA twins of its properties,
+       which every top-level test runs
+   * - Control outputs known after reset from X
+     - ``make gates``, the gate-level run of the synthesized netlist from X
+       in Icarus, outside CI (``gates/gates_top.py::reset_from_x``). The RTL carries no ``$isunknown`` checks,
+       because Verilator is two-state and such a check can never fail
+       there.
 
 Iterative loop
 --------------

@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 16
+cover: mode cover
+cover: depth 40
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS --top iol_flow_formal iol_pkg.sv iol_formal_pkg.sv iol_sched.sv iol_group_assume.sv iol_flow_formal.sv
+prep -top iol_flow_formal
+select -assert-min 1 t:$check r:FLAVOR=assert %i
+
+[files]
+../../rtl/iol_pkg.sv
+iol_formal_pkg.sv
+../../rtl/iol_sched.sv
+iol_group_assume.sv
+iol_flow_formal.sv

@@ -1,0 +1,211 @@
+// Scheduler flow formal harness
+
+module iol_flow_formal
+  import iol_pkg::*;
+  import iol_formal_pkg::*;
+#(
+    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
+    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
+    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
+    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Groups as the ingress offers them
+    input logic       group_valid_i,
+    input iol_group_t group_i,
+
+    // Credits as the units behind the scheduler return them
+    input logic [1:0] credit_return_i,
+
+    // Free choice of the group to follow
+    input logic watch_i
+);
+
+  localparam iol_cfg_t Cfg = '{
+      Lanes: Lanes,
+      MaxQamLog2: MaxQamLog2,
+      TableDepth: TableDepth,
+      LlrWidth: LlrWidth,
+      Profiles: NumProfiles
+  };
+
+  localparam int unsigned ResultLatencyMax = flow_result_latency(Cfg);
+  localparam int unsigned GroupWaitMax = flow_wait_max(Cfg);
+  localparam int unsigned FillGroupsMax = flow_fill_groups(Cfg);
+  localparam int unsigned CreditSumWidth = CreditWidth + 1;
+  localparam int unsigned WaitWidth = $clog2(GroupWaitMax + 2);
+  localparam int unsigned FillWidth = $clog2(FillGroupsMax + 2);
+
+  logic group_ready;
+  iol_group_t group_control;
+  iol_slot_t slot;
+
+  // Cut the datapath, which no property reads
+  always_comb begin
+    group_control = group_i;
+    group_control.sym = '0;
+    group_control.prior = '0;
+  end
+
+  iol_sched #(
+      .Cfg    (Cfg),
+      .group_t(iol_group_t),
+      .slot_t (iol_slot_t)
+  ) u_sched (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .group_valid_i  (group_valid_i),
+      .group_ready_o  (group_ready),
+      .group_i        (group_control),
+      .slot_o         (slot),
+      .credit_return_i(credit_return_i)
+  );
+
+  // Reset once at the start
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  // Constrain groups as the ingress and the registers guarantee
+  iol_group_assume #(
+      .Cfg(Cfg)
+  ) u_group_assume (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .group_valid_i(group_valid_i),
+      .group_ready_i(group_ready),
+      .group_i      (group_control)
+  );
+
+  // Return every credit of a group within ResultLatencyMax cycles of its
+  // take, as the fixed pipeline and post_credits_back_in_time guarantee while
+  // the output is ready
+  logic take;
+  logic [1:0] take_credits;
+  logic [CreditSumWidth-1:0] credits_out_q;
+  logic [ResultLatencyMax-1:0][1:0] recent_credits_q;
+  logic [CreditSumWidth-1:0] recent_credits;
+
+  assign take = group_valid_i && group_ready;
+  assign take_credits = group_i.last ? 2'd2 : 2'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_out_q <= '0;
+      recent_credits_q <= '0;
+    end else begin
+      credits_out_q <= credits_out_q + (take ? CreditSumWidth'(take_credits) : '0) -
+          CreditSumWidth'(credit_return_i);
+      recent_credits_q <= {recent_credits_q[ResultLatencyMax-2:0], take ? take_credits : 2'd0};
+    end
+  end
+
+  always_comb begin
+    recent_credits = '0;
+    for (int unsigned age = 0; age < ResultLatencyMax; age++) begin
+      recent_credits += CreditSumWidth'(recent_credits_q[age]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (CreditSumWidth'(credit_return_i) <= credits_out_q);
+      assume (credits_out_q <= recent_credits);
+    end
+  end
+
+  // Take an offered group in time
+  logic [WaitWidth-1:0] group_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_wait_q <= '0;
+    end else if (group_valid_i && !group_ready) begin
+      group_wait_q <= group_wait_q + 1'b1;
+    end else begin
+      group_wait_q <= '0;
+    end
+  end
+
+  logic window_clear;
+
+  always_comb begin
+    window_clear = 1'b1;
+    for (int unsigned age = 0; age < ResultLatencyMax; age++) begin
+      if (age < 32'(group_wait_q) && recent_credits_q[age] != '0) begin
+        window_clear = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      flow_group_taken_in_time : assert (32'(group_wait_q) < GroupWaitMax);
+      flow_wait_window_clear : assert (window_clear);
+      flow_credit_balance :
+      assert (CreditSumWidth'(u_sched.credit_q) + credits_out_q == CreditSumWidth'(OutFifoDepth));
+    end
+  end
+
+  // Follow each frame's fill of the open output beat
+  logic [5:0] take_llrs;
+  logic [4:0] frame_fill_q;
+  logic [5:0] take_fill;
+  logic take_completes;
+
+  assign take_llrs = 6'(group_i.sym_count) * 6'(group_i.frame.profile.order_log2);
+  assign take_fill = 6'(frame_fill_q) + take_llrs;
+  assign take_completes = group_i.last || take_fill >= 6'(SlotLlrs);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_fill_q <= '0;
+    end else if (take) begin
+      frame_fill_q <= group_i.last ? '0 : take_fill[4:0];
+    end
+  end
+
+  // Count the takes until the beat holding a followed group's last LLR is
+  // complete. That is the group's own take when it fills the beat exactly or
+  // ends the frame, and otherwise the next take that reaches the end of a
+  // beat or ends the frame.
+  logic watching_q;
+  logic [FillWidth-1:0] fill_takes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watching_q   <= 1'b0;
+      fill_takes_q <= '0;
+    end else if (!watching_q) begin
+      watching_q   <= take && watch_i && !group_i.last && take_fill[4:0] != '0;
+      fill_takes_q <= '0;
+    end else if (take) begin
+      watching_q   <= !take_completes;
+      fill_takes_q <= take_completes ? fill_takes_q : fill_takes_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      flow_beat_filled_in_time : assert (!watching_q || 32'(fill_takes_q) < FillGroupsMax);
+      flow_fill_counted : assert (!watching_q || 32'(fill_takes_q) < 32'(frame_fill_q));
+    end
+  end
+
+  // Reach a credit wait and the longest fill
+  always_comb begin
+    if (rst_ni) begin
+      cover (group_valid_i && !group_ready && u_sched.credit_q < CreditWidth'(2));
+      cover (watching_q && take && take_completes && 32'(fill_takes_q) == FillGroupsMax - 1);
+    end
+  end
+
+endmodule
