@@ -11,6 +11,7 @@ rtl/iol_prior_gearbox.sv
 rtl/iol_ingress.sv
 rtl/iol_sched.sv
 rtl/iol_prior_sum.sv
+rtl/iol_slice.sv
 rtl/iol_axis.sv
 rtl/iol_point.sv
 rtl/iol_maxstar.sv

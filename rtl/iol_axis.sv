@@ -19,20 +19,15 @@ module iol_axis
 
   localparam int unsigned Heights = Cfg.MaxQamLog2 / 2;
   localparam int unsigned Lanes = Cfg.Lanes;
-  localparam int unsigned LevelWidth = ZWidth + PointWidth;
-  localparam int unsigned LevelShift = ZFrac + PointFrac - BracketFrac - 1;
-  localparam int unsigned ChannelWidth = WWidth + 1 + BracketWidth;
   localparam int unsigned ChannelShift = WFrac + BracketFrac - MetricFrac;
   localparam int unsigned PriorSumWidth = PriorWidth + MetricFrac + 3;
+  localparam int unsigned OffsetWidth = NormWidth + 1;
 
-  typedef logic signed [ZWidth-1:0] z_t;
-  typedef logic signed [PointWidth-1:0] amp_t;
   typedef logic [Heights-1:0][PointWidth-1:0] amp_table_t;
   typedef logic [Heights-1:0][NormWidth-1:0] norm_table_t;
+  typedef logic [Heights-1:0][OffsetWidth-1:0] offset_table_t;
 
   logic [Heights-1:0] height_hot;
-  logic [Heights-1:0] height_hot_d1;
-  logic [Heights-1:0] height_hot_d2;
   logic [Lanes-1:0][WWidth-1:0] lane_w_d1;
   logic [Lanes-1:0][WWidth-1:0] lane_w_d2;
   logic [Slices-1:0][PriorSumWidth-1:0] prior_sum;
@@ -76,7 +71,17 @@ module iol_axis
     return result;
   endfunction
 
-  // Decode the height and delay it with w
+  // Negate the norms, which the level multiply takes as its addend
+  function automatic offset_table_t slice_offset(int unsigned slice);
+    norm_table_t   norm = slice_norm(slice);
+    offset_table_t result;
+    for (int unsigned b = 0; b < Heights; b++) begin
+      result[b] = -OffsetWidth'(norm[b]);
+    end
+    return result;
+  endfunction
+
+  // Decode the height and delay w
   always_comb begin
     for (int unsigned b = 0; b < Heights; b++) begin
       height_hot[b] = 32'(slot_i.tag.height) == b + 1;
@@ -84,8 +89,6 @@ module iol_axis
   end
 
   always_ff @(posedge clk_i) begin
-    height_hot_d1 <= height_hot;
-    height_hot_d2 <= height_hot_d1;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       lane_w_d1[lane] <= slot_i.sym[lane].w;
     end
@@ -112,19 +115,10 @@ module iol_axis
 
   for (genvar i = 0; i < Slices; i++) begin : g_slice
     localparam amp_table_t Amp = slice_amp(i);
-    localparam norm_table_t Norm = slice_norm(i);
+    localparam offset_table_t Offset = slice_offset(i);
 
-    z_t [Heights-1:0] z_option;
+    logic [Heights-1:0][ZWidth-1:0] z_option;
     logic [Heights-1:0][WWidth-1:0] w_option;
-    z_t z;
-    amp_t amp;
-    logic [NormWidth-1:0] norm;
-    logic [WWidth-1:0] w;
-    logic signed [LevelWidth-1:0] level_product;
-    logic signed [BracketWidth-1:0] bracket_q;
-    logic [WWidth-1:0] w_q;
-    logic signed [ChannelWidth-1:0] channel_product;
-    logic signed [MetricWidth-1:0] metric_q;
 
     // Route the axis component of each height
     // Height b + 1 puts symbol i >> (b + 2) on this slice, its Q axis when bit
@@ -134,72 +128,27 @@ module iol_axis
         assign z_option[b] = '0;
         assign w_option[b] = '0;
       end else if (((i >> (b + 1)) % 2) == 1) begin : g_quadrature
-        assign z_option[b] = slot_i.sym[i>>(b+2)].z_q;
+        assign z_option[b] = unsigned'(slot_i.sym[i>>(b+2)].z_q);
         assign w_option[b] = lane_w_d2[i>>(b+2)];
       end else begin : g_in_phase
-        assign z_option[b] = slot_i.sym[i>>(b+2)].z_i;
+        assign z_option[b] = unsigned'(slot_i.sym[i>>(b+2)].z_i);
         assign w_option[b] = lane_w_d2[i>>(b+2)];
       end
     end
 
-    // Select z and the level by height
-    always_comb begin
-      z   = '0;
-      amp = '0;
-      for (int unsigned b = 0; b < Heights; b++) begin
-        z |= height_hot[b] ? z_option[b] : z_t'(0);
-        amp |= height_hot[b] ? amp_t'(Amp[b]) : amp_t'(0);
-      end
-    end
-
-    iol_mult #(
-        .AWidth    (ZWidth),
-        .BWidth    (PointWidth),
-        .SplitWidth(PointWidth / 2)
-    ) u_level (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .a_i      (z),
-        .b_i      (amp),
-        .addend_i ('0),
-        .product_o(level_product)
+    iol_slice #(
+        .Cfg(Cfg)
+    ) u_slice (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .height_hot_i(height_hot),
+        .z_option_i  (z_option),
+        .amp_i       (Amp),
+        .offset_i    (Offset),
+        .w_option_i  (w_option),
+        .prior_sum_i (prior_sum[i]),
+        .metric_o    (metric_o[i])
     );
-
-    // Subtract the level norm
-    always_comb begin
-      norm = '0;
-      w    = '0;
-      for (int unsigned b = 0; b < Heights; b++) begin
-        norm |= height_hot_d2[b] ? Norm[b] : '0;
-        w |= height_hot_d2[b] ? w_option[b] : '0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      bracket_q <= BracketWidth'(level_product >>> LevelShift) - $signed(BracketWidth'(norm));
-      w_q <= w;
-    end
-
-    iol_mult #(
-        .AWidth    (WWidth + 1),
-        .BWidth    (BracketWidth),
-        .SplitWidth(BracketWidth / 2)
-    ) u_channel (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .a_i      ($signed({1'b0, w_q})),
-        .b_i      (bracket_q),
-        .addend_i ('0),
-        .product_o(channel_product)
-    );
-
-    // Add the prior sum
-    always_ff @(posedge clk_i) begin
-      metric_q <= MetricWidth'(channel_product >>> ChannelShift) +
-          MetricWidth'($signed(prior_sum[i]));
-    end
-
-    assign metric_o[i] = unsigned'(metric_q);
   end
 
 `ifndef SYNTHESIS
@@ -231,9 +180,9 @@ module iol_axis
     logic signed [MetricWidth:0] prior;
     logic signed [MetricWidth:0] exact_metric;
 
-    assign bracket_in_range[i] = g_slice[i].bracket_q < BracketLimit
-        && g_slice[i].bracket_q > -BracketLimit;
-    assign channel = (MetricWidth + 1)'(g_slice[i].channel_product >>> ChannelShift);
+    assign bracket_in_range[i] = g_slice[i].u_slice.bracket < BracketLimit
+        && g_slice[i].u_slice.bracket > -BracketLimit;
+    assign channel = (MetricWidth + 1)'(g_slice[i].u_slice.channel_product >>> ChannelShift);
     assign prior = (MetricWidth + 1)'($signed(prior_sum[i]));
     assign exact_metric = channel + prior;
     assign metric_fits[i] = exact_metric[MetricWidth] == exact_metric[MetricWidth-1];
