@@ -13,6 +13,7 @@ rtl/iol_sched.sv
 rtl/iol_prior_sum.sv
 rtl/iol_slice.sv
 rtl/iol_axis.sv
+rtl/iol_point_unit.sv
 rtl/iol_point.sv
 rtl/iol_maxstar.sv
 rtl/iol_fold.sv

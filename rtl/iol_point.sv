@@ -23,9 +23,6 @@ module iol_point
 
   localparam int unsigned Heights = log2_u(Points);
   localparam int unsigned Lanes = Cfg.Lanes;
-  localparam int unsigned AxisWidth = ZWidth + PointWidth;
-  localparam int unsigned DotWidth = AxisWidth + 1;
-  localparam int unsigned DotShift = ZFrac + PointFrac - BracketFrac - 1;
   localparam int unsigned ChannelWidth = WWidth + 1 + BracketWidth;
   localparam int unsigned ChannelShift = WFrac + BracketFrac - MetricFrac;
   localparam int unsigned PriorSumWidth = PriorWidth + MetricFrac + 3;
@@ -33,9 +30,6 @@ module iol_point
   typedef logic signed [ZWidth-1:0] z_t;
 
   logic [Heights-1:0] height_hot;
-  logic [Heights-1:0] height_hot_d1;
-  logic [Heights-1:0] height_hot_d2;
-  logic [Heights-1:0] height_hot_d3;
   z_t [Lanes-1:0] lane_z_i_d1;
   z_t [Lanes-1:0] lane_z_q_d1;
   logic [Lanes-1:0][WWidth-1:0] lane_w_d1;
@@ -51,9 +45,6 @@ module iol_point
   end
 
   always_ff @(posedge clk_i) begin
-    height_hot_d1 <= height_hot;
-    height_hot_d2 <= height_hot_d1;
-    height_hot_d3 <= height_hot_d2;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       lane_z_i_d1[lane] <= slot_i.sym[lane].z_i;
       lane_z_q_d1[lane] <= slot_i.sym[lane].z_q;
@@ -82,19 +73,9 @@ module iol_point
   );
 
   for (genvar u = 0; u < Points; u++) begin : g_unit
-    z_t [Heights-1:0] z_i_option;
-    z_t [Heights-1:0] z_q_option;
+    logic [Heights-1:0][ZWidth-1:0] z_i_option;
+    logic [Heights-1:0][ZWidth-1:0] z_q_option;
     logic [Heights-1:0][WWidth-1:0] w_option;
-    z_t z_i;
-    z_t z_q;
-    logic [WWidth-1:0] w;
-    logic [NormWidth-1:0] norm_q;
-    logic signed [AxisWidth-1:0] in_phase_product;
-    logic signed [AxisWidth-1:0] quadrature_product;
-    logic signed [DotWidth-1:0] dot;
-    logic signed [BracketWidth-1:0] bracket_q;
-    logic [WWidth-1:0] w_q;
-    logic signed [ChannelWidth-1:0] channel_product;
 
     // Route the symbol of each height
     // At height b + 1 the unit serves symbol u >> (b + 1). A multi-pass symbol
@@ -105,78 +86,26 @@ module iol_point
         assign z_q_option[b] = '0;
         assign w_option[b]   = '0;
       end else begin : g_lane
-        assign z_i_option[b] = lane_z_i_d1[u>>(b+1)];
-        assign z_q_option[b] = lane_z_q_d1[u>>(b+1)];
+        assign z_i_option[b] = unsigned'(lane_z_i_d1[u>>(b+1)]);
+        assign z_q_option[b] = unsigned'(lane_z_q_d1[u>>(b+1)]);
         assign w_option[b]   = lane_w_d3[u>>(b+1)];
       end
     end
 
-    // Select the symbol by height
-    always_comb begin
-      z_i = '0;
-      z_q = '0;
-      w   = '0;
-      for (int unsigned b = 0; b < Heights; b++) begin
-        z_i |= height_hot_d1[b] ? z_i_option[b] : z_t'(0);
-        z_q |= height_hot_d1[b] ? z_q_option[b] : z_t'(0);
-        w |= height_hot_d3[b] ? w_option[b] : '0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      norm_q <= entry_i[u].norm;
-    end
-
-    // Take the norm off the in-phase product so the bracket is one add
-    iol_mult #(
-        .AWidth    (ZWidth),
-        .BWidth    (PointWidth),
-        .SplitWidth(PointWidth / 2)
-    ) u_in_phase (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .a_i      (z_i),
-        .b_i      (entry_i[u].a_i),
-        .addend_i (-$signed(AxisWidth'({norm_q, DotShift'(0)}))),
-        .product_o(in_phase_product)
+    iol_point_unit #(
+        .Cfg    (Cfg),
+        .point_t(point_t)
+    ) u_unit (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .height_hot_i(height_hot),
+        .z_i_option_i(z_i_option),
+        .z_q_option_i(z_q_option),
+        .entry_i     (entry_i[u]),
+        .w_option_i  (w_option),
+        .prior_sum_i (prior_sum[u]),
+        .metric_o    (metric_o[u])
     );
-
-    iol_mult #(
-        .AWidth    (ZWidth),
-        .BWidth    (PointWidth),
-        .SplitWidth(PointWidth / 2)
-    ) u_quadrature (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .a_i      (z_q),
-        .b_i      (entry_i[u].a_q),
-        .addend_i ('0),
-        .product_o(quadrature_product)
-    );
-
-    // Form the bracket
-    assign dot = DotWidth'(in_phase_product) + DotWidth'(quadrature_product);
-
-    always_ff @(posedge clk_i) begin
-      bracket_q <= BracketWidth'(dot >>> DotShift);
-      w_q <= w;
-    end
-
-    // Multiply by w and add the prior sum
-    iol_mult #(
-        .AWidth    (WWidth + 1),
-        .BWidth    (BracketWidth),
-        .SplitWidth(BracketWidth / 2)
-    ) u_channel (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .a_i      ($signed({1'b0, w_q})),
-        .b_i      (bracket_q),
-        .addend_i (ChannelWidth'($signed(prior_sum[u])) <<< ChannelShift),
-        .product_o(channel_product)
-    );
-
-    assign metric_o[u] = unsigned'(MetricWidth'(channel_product >>> ChannelShift));
   end
 
 `ifndef SYNTHESIS
@@ -230,10 +159,10 @@ module iol_point
         + SquareWidth'(entry_i[u].a_q) * SquareWidth'(entry_i[u].a_q);
     assign norm_matches[u] = entry_i[u].norm
         == NormWidth'(unsigned'(square_sum >>> (2 * PointFrac - NormFrac)));
-    assign bracket_in_range[u] = g_unit[u].bracket_q <= BracketLimit
-        && g_unit[u].bracket_q >= -BracketLimit;
-    assign metric_fits[u] = &g_unit[u].channel_product[ChannelWidth-1:KeptWidth-1]
-        || ~|g_unit[u].channel_product[ChannelWidth-1:KeptWidth-1];
+    assign bracket_in_range[u] = g_unit[u].u_unit.bracket_q <= BracketLimit
+        && g_unit[u].u_unit.bracket_q >= -BracketLimit;
+    assign metric_fits[u] = &g_unit[u].u_unit.channel_product[ChannelWidth-1:KeptWidth-1]
+        || ~|g_unit[u].u_unit.channel_product[ChannelWidth-1:KeptWidth-1];
   end
 
   a_table_slot :
