@@ -32,10 +32,13 @@ Units
      - One slot per cycle, output credits, multi-pass sequencing and the
        order tag.
    * - ``iol_axis``
-     - The level slices of square QAM, each with a 16 x 22 and a 20 x 30
-       multiply, and the per-axis prior sums.
+     - The level slices of square QAM (``iol_slice``), each with a
+       16 x 22 and a 20 x 30 multiply, the routing of z and w to them, and
+       the per-axis prior sums.
    * - ``iol_point``
-     - The point units of table constellations and their prior sums.
+     - The point units of table constellations (``iol_point_unit``), each
+       with two 16 x 22 multiplies and one 20 x 30 multiply, the routing of
+       z and w to them, and their prior sums.
    * - ``iol_fold``
      - The shared max* tree with its even and odd class trees, and the
        accumulation of multi-pass symbols.
@@ -112,6 +115,38 @@ output ready.
 
 The fold depth is 2(H - 1) cycles for the largest group height H of the
 build, so smaller builds have a shorter pipeline.
+
+The six metric cycles are split as follows. Every slice and every point
+unit is one module with the same parameters, so that synthesis and layout
+see one repeated element. The level constants of a slice enter as ports
+that ``iol_axis`` ties to constants. Each keeps its own copy of the decoded height,
+because a shared copy would fan out to every operand select of 128 slices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Level slice (``iol_slice``)
+     - Point unit (``iol_point_unit``)
+   * - 1
+     - Select z by height
+     - Register the lane z and w (shared by the units)
+   * - 2
+     - Partial products of z and the level constant
+     - Select z by height, partial products of z_I a_I and z_Q a_Q,
+       negate the entry's norm
+   * - 3
+     - Sum with the negated norm, which gives the bracket
+     - Sum both products, the in-phase one with the negated norm
+   * - 4
+     - Partial products of w and the bracket
+     - Add the two sums into the bracket
+   * - 5
+     - Sum
+     - Partial products of w and the bracket
+   * - 6
+     - Add the prior sum
+     - Sum with the prior sum
 
 A max* cell has two stages. The first forms x - y and y - x in parallel
 and selects the larger input. The second forms the interpolated correction
