@@ -105,3 +105,17 @@ run that covers it. Tests are named as ``file::test`` under ``dv/``.
        reset and set by the first applied swap, and table profiles are
        refused until then.
      - ``tests/top_banks.py::table_refused_after_reset``.
+   * - R11
+     - The level multiply of every slice is a full 16 x 22 multiply,
+       although its constant operand is one of six values. At height h
+       the slices i and i XOR 2^(h-1) of one axis hold the amplitudes a
+       and -a for the same z, so one product is the exact negative of the
+       other, and half of the 128 partial-product arrays repeat a value
+       that another slice already forms.
+     - Low
+     - None yet. Sharing needs two slice variants (slices whose label has
+       odd parity compute, the others take their partner's partial
+       products through a six-way select and negate the sum), so the fix
+       is not local to a slice. One 16 x 22 multiply is 540.6 um^2 after
+       synthesis (``make synth SYN_TOP=iol_mult``).
+     - ``make synth SYN_TOP=iol_slice``.
