@@ -11,7 +11,9 @@ rtl/iol_prior_gearbox.sv
 rtl/iol_ingress.sv
 rtl/iol_sched.sv
 rtl/iol_prior_sum.sv
+rtl/iol_slice.sv
 rtl/iol_axis.sv
+rtl/iol_point_unit.sv
 rtl/iol_point.sv
 rtl/iol_maxstar.sv
 rtl/iol_fold.sv
