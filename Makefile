@@ -143,7 +143,8 @@ synth:
 	  IOL_TOP=$(SYN_TOP) IOL_NETLIST=$(SYN_RESULTS)/1_2_yosys.v IOL_SDC=syn/constraint.sdc \
 	  IOL_LOGS=$(SYN_LOGS) IOL_REPORT=$(SYN_WORK)/report.txt \
 	  sta -no_init -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYN_WORK)/sta.log
-	@for section in "Run time and memory" "Cells and area" "Worst slack" "Endpoints" "Worst paths"; do \
+	@for section in "Run time and memory" "Cells and area" "Worst slack" "Endpoints" "Worst paths" \
+	  "Worst path per unit" "Path details"; do \
 	  grep -q "^== $$section" $(SYN_WORK)/report.txt || { echo "synth: FAIL, report lacks '$$section'" >&2; exit 1; }; \
 	done
 	@echo "synth: report in $(BUILD)/syn/$(SYN_TOP)/report.txt"
