@@ -73,6 +73,7 @@ help:
 	@echo "  builds        top-level regression on every build of the range set"
 	@echo "  error-study   accuracy and GMI study on the bit-exact model"
 	@echo "  synth         ASAP7 synthesis and slow-corner timing at 533 MHz"
+	@echo "                SYN_TOP=<module> synthesizes one unit alone"
 	@echo "  mutants       mutant rows of UNITS (all units if empty)"
 	@echo "  format-check  verible-verilog-format --verify on rtl/"
 	@echo "  clean         remove $(BUILD)/"

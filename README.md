@@ -44,7 +44,7 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make test` | model checks, the fold unit testbench and the top-level cocotb tests |
 | `make targets` | the full accuracy and GMI measurement on the RTL |
 | `make error-study` | the accuracy and GMI study on the bit-exact model |
-| `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
+| `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz, with area by unit and the worst paths (`SYN_TOP=iol_fold` times one unit alone) |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
 | `make builds` | the top-level regression on every build of the range set |
 | `make formal` | SymbiYosys proofs at small sizes |
