@@ -7,7 +7,8 @@ module iol_fold
     parameter type tag_t = iol_tag_t,
     parameter type fold_t = iol_fold_t,
     localparam int unsigned Slices = slice_count(Cfg),
-    localparam int unsigned Points = point_count(Cfg)
+    localparam int unsigned Points = point_count(Cfg),
+    localparam int unsigned LeafSelects = leaf_select_copies(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,6 +17,9 @@ module iol_fold
     input tag_t                               tag_i,
     input logic [Slices-1:0][MetricWidth-1:0] slice_metric_i,
     input logic [Points-1:0][MetricWidth-1:0] point_metric_i,
+
+    // Copies of the tag's table mode, one per group of LeafSelectGroup leaves
+    input logic [LeafSelects-1:0] leaf_table_i,
 
     // Class sums per LLR position, tag.valid marks a result
     output fold_t fold_o
@@ -114,7 +118,7 @@ module iol_fold
       assign point_leaf = '0;
     end
 
-    assign tree[Leaves+leaf] = tag_i.frame.profile.table_mode ? point_leaf : slice_leaf;
+    assign tree[Leaves+leaf] = leaf_table_i[leaf/LeafSelectGroup] ? point_leaf : slice_leaf;
   end
 
   // Build the shared tree up to the halves of each block
@@ -431,6 +435,12 @@ module iol_fold
         tag_i.height != '0 && 32'(tag_i.height) <= Height && llr_count_fits;
   endproperty
 
+  // Check the select copies
+  property leaf_table_copies_p;
+    @(posedge clk_i) disable iff (!rst_ni)
+    leaf_table_i == {LeafSelects{tag_i.frame.profile.table_mode}};
+  endproperty
+
   // Check the result
   property paths_apart_p;
     @(posedge clk_i) disable iff (!rst_ni) !(single_valid && multi_valid);
@@ -446,6 +456,8 @@ module iol_fold
   else $error("A multi-pass slot is not a full-height table slot.");
   assert property (height_range_p)
   else $error("A single-pass slot has a height or LLR count the fold cannot serve.");
+  assert property (leaf_table_copies_p)
+  else $error("A leaf select copy differs from the tag's table mode.");
   assert property (paths_apart_p)
   else $error("Single-pass and multi-pass results met in one cycle.");
 `endif

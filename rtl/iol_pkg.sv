@@ -58,6 +58,7 @@ package iol_pkg;
   localparam int unsigned MaxPasses = 4;
   localparam int unsigned PassUnitsMax = 64;
   localparam int unsigned MultiPassExtra = 4;
+  localparam int unsigned LeafSelectGroup = 8;
   localparam int unsigned SeqWidth = 8;
   localparam int unsigned OutFifoDepth = 32;
   localparam int unsigned CreditWidth = 6;
@@ -226,6 +227,10 @@ package iol_pkg;
 
   function automatic int unsigned fold_leaves(iol_cfg_t cfg);
     return fold_blocks(cfg) << fold_height(cfg);
+  endfunction
+
+  function automatic int unsigned leaf_select_copies(iol_cfg_t cfg);
+    return (fold_leaves(cfg) + LeafSelectGroup - 1) / LeafSelectGroup;
   endfunction
 
   function automatic int unsigned fold_latency(iol_cfg_t cfg);

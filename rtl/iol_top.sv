@@ -49,6 +49,7 @@ module iol_top
 
   localparam int unsigned Slices = slice_count(Cfg);
   localparam int unsigned Points = point_count(Cfg);
+  localparam int unsigned LeafSelects = leaf_select_copies(Cfg);
 
   typedef iol_group_t group_t;
   typedef iol_tag_t tag_t;
@@ -76,6 +77,8 @@ module iol_top
 
   slot_t slot;
   tag_t metric_tag;
+  logic leaf_table_lead;
+  logic [LeafSelects-1:0] leaf_table_q;
   point_t [Points-1:0] table_entry;
   logic [Slices-1:0][MetricWidth-1:0] slice_metric;
   logic [Points-1:0][MetricWidth-1:0] point_metric;
@@ -205,6 +208,32 @@ module iol_top
       .data_o(metric_tag)
   );
 
+  // Table mode one cycle ahead of the metrics
+  iol_delay #(
+      .data_t(logic),
+      .Depth (MetricLatency - 1)
+  ) u_leaf_table_delay (
+      .clk_i (clk),
+      .rst_ni(rst_sync_n),
+      .data_i(slot.tag.frame.profile.table_mode),
+      .data_o(leaf_table_lead)
+  );
+
+  // Copy the leaf select per group of fold leaves
+  // The select drives 29 bits of every leaf, so one register per group keeps
+  // the fan-out local. Each copy is its own process with a keep attribute,
+  // because synthesis merges identical registers otherwise.
+  for (genvar copy = 0; copy < LeafSelects; copy++) begin : g_leaf_table
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_sync_n) begin
+      if (!rst_sync_n) begin
+        leaf_table_q[copy] <= 1'b0;
+      end else begin
+        leaf_table_q[copy] <= leaf_table_lead;
+      end
+    end
+  end
+
   iol_fold #(
       .Cfg   (Cfg),
       .tag_t (tag_t),
@@ -215,6 +244,7 @@ module iol_top
       .tag_i         (metric_tag),
       .slice_metric_i(slice_metric),
       .point_metric_i(point_metric),
+      .leaf_table_i  (leaf_table_q),
       .fold_o        (fold)
   );
 

@@ -109,6 +109,7 @@ module iol_fold_wrap
       .tag_i         (tag),
       .slice_metric_i(slice_metric),
       .point_metric_i(point_metric),
+      .leaf_table_i  ({leaf_select_copies(Cfg) {in_table_mode}}),
       .fold_o        (fold)
   );
 

@@ -85,6 +85,7 @@ module iol_order_formal
       .tag_i         (metric_tag),
       .slice_metric_i('0),
       .point_metric_i('0),
+      .leaf_table_i  ({leaf_select_copies(Cfg) {metric_tag.frame.profile.table_mode}}),
       .fold_o        (fold)
   );
 
