@@ -44,7 +44,7 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make test` | model checks, the fold unit testbench and the top-level cocotb tests |
 | `make targets` | the full accuracy and GMI measurement on the RTL, AWGN and Rayleigh fading (`TARGETS_FILTER=fading` runs the fading cases only), and the long iterative-loop runs |
 | `make error-study` | the accuracy and GMI study on the bit-exact model, AWGN and Rayleigh fading (`STUDY_CHANNELS=fading` runs one channel) |
-| `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
+| `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz, with area by unit and the worst paths (`SYN_TOP=iol_fold` times one unit alone) |
 | `make gates` | synthesis of the `l1-q6-t16-w4` build and the gate-level tests on its netlist in Icarus, outside CI |
 | `make gates-rtl` | the same gate-level tests on the elaborated RTL |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
