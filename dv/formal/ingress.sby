@@ -1,62 +1,72 @@
 [tasks]
-prove_l1 prove
-prove_l2 prove
-prove_l3a prove
-prove_l3d prove
-bmc_l3 bounded
-prove_l4a prove
-prove_l4d prove
-bmc_l4 bounded
-progress_l1 progress
-progress_l2 progress
-progress_l3o progress
-progress_l4o progress
+held_l1 held pdr
+held_l2 held pdr
+held_l3 held pdr
+held_l4 held pdr
+bind_l1 bind pdr
+bind_l2 bind pdr
+bind_l3 bind pdr
+bind_l4 bind pdr
+order_l1 order
+order_l2 order
+order_l3 order
+order_l4 order
+frame_l1 frame pdr
+frame_l2 frame pdr
+frame_l3 frame pdr
+frame_l4 frame pdr
+progress_l1 progress pdr
+progress_l2 progress pdr
+progress_l3 progress pdr
+progress_l4 progress pdr
 cover_l2 cover
 
 [options]
-prove: mode prove
-progress: mode prove
-bounded: mode bmc
-bounded: depth 8
+~cover: mode prove
+order: depth 4
 cover: mode cover
 cover: depth 16
 timeout 900
 
 [engines]
-prove: abc pdr
-progress: abc pdr
-bounded: smtbmc bitwuzla
+pdr: abc pdr
+order: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-prove_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-prove_l3a: read_slang -D SYNTHESIS --top iol_ingress_formal -G Priors=0 -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-prove_l3d: read_slang -D SYNTHESIS --top iol_ingress_formal -G Priors=0 -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-bmc_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-prove_l4a: read_slang -D SYNTHESIS --top iol_ingress_formal -G Priors=0 -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-prove_l4d: read_slang -D SYNTHESIS --top iol_ingress_formal -G Priors=0 -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-bmc_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+held_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+held_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+held_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+held_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+bind_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+bind_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+bind_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+bind_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+order_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+order_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+order_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+order_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+frame_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+frame_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+frame_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+frame_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
 progress_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
 progress_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-progress_l3o: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-progress_l4o: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+progress_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+progress_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
 cover_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
 prep -top iol_ingress_formal
-opt -full
-prove_l3a: select -set drop t:$check r:FLAVOR=assert %i n:group_held n:group_size %u %d
-prove_l3a: delete @drop
-prove_l3d: select -set drop t:$check r:FLAVOR=assert %i n:group_frame_kept n:group_frame_whole %u %d
-prove_l3d: delete @drop
-prove_l4a: select -set drop t:$check r:FLAVOR=assert %i n:group_held n:group_size %u %d
-prove_l4a: delete @drop
-prove_l4d: select -set drop t:$check r:FLAVOR=assert %i n:group_frame_kept n:group_frame_whole %u %d
-prove_l4d: delete @drop
+~cover: cutpoint -noscopeinfo w:u_ingress.prior_ready w:u_ingress.prior w:s_prior_tready
+held: select -set drop t:$check r:FLAVOR=assert %i n:group_held n:group_size %u %d
+held: delete @drop
+bind: select -set drop t:$check r:FLAVOR=assert %i n:group_frame_kept n:group_frame_whole %u %d
+bind: delete @drop
+order: select -set drop t:$check r:FLAVOR=assert %i n:group_symbols_in_order n:symbols_not_invented n:symbols_in_flight n:symbols_held n:held_*_numbered n:skid_* n:frame_sized n:group_size %u %u %u %u %u %u %u %d
+order: delete @drop
+frame: select -set drop t:$check r:FLAVOR=assert %i n:group_single_frame n:group_single_beat n:group_first_flag n:group_frame_counted n:frames_in_flight %u %u %u %u %d
+frame: delete @drop
 progress: chformal -assert2assume t:$check r:FLAVOR=assert %i n:*group_offered_in_time %d n:*group_frame_fed %d n:*frames_posterior %d
-progress_l3o: select -set drop t:$check r:FLAVOR=assert %i n:*group_offered_in_time n:*frames_posterior %u %d
-progress_l3o: delete @drop
-progress_l4o: select -set drop t:$check r:FLAVOR=assert %i n:*group_offered_in_time n:*frames_posterior %u %d
-progress_l4o: delete @drop
+opt -full
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]

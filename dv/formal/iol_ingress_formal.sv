@@ -389,6 +389,67 @@ module iol_ingress_formal
     end
   end
 
+  // Keep the skid buffer, the beat split and the step through the head
+  // consistent. k-induction needs these to rule out unreachable states.
+  logic skid_count_legal;
+  logic head_split_legal;
+  logic next_split_legal;
+  logic head_step_legal;
+  logic frame_size_legal;
+  logic [2:0] frame_slot_symbols;
+
+  function automatic logic split_legal(logic [2:0] count, logic [2:0] slot_symbols,
+                                       logic [1:0] last_group, logic [2:0] tail_symbols, logic last,
+                                       iol_profile_t profile);
+    logic sized;
+    sized = slot_symbols != '0 && slot_symbols == SymbolsPerSlot[mode_of(profile)];
+    if (count == '0) begin
+      return sized && last && last_group == '0 && tail_symbols == '0;
+    end
+    return sized && 32'(count) <= Lanes && tail_symbols != '0 && tail_symbols <= slot_symbols &&
+        32'(count) == 32'(last_group) * 32'(slot_symbols) + 32'(tail_symbols);
+  endfunction
+
+  assign skid_count_legal = u_ingress.u_skid.count_q <= 2'd2 &&
+      !(u_ingress.u_skid.ready_q && u_ingress.u_skid.count_q == 2'd2);
+
+  assign head_split_legal = !u_ingress.head_valid || split_legal(
+      u_ingress.head.count,
+      u_ingress.head.slot_symbols,
+      u_ingress.head.last_group,
+      u_ingress.head.tail_symbols,
+      u_ingress.head.last,
+      u_ingress.head.frame.profile
+  );
+
+  assign next_split_legal = !u_ingress.next_valid || split_legal(
+      u_ingress.next.count,
+      u_ingress.next.slot_symbols,
+      u_ingress.next.last_group,
+      u_ingress.next.tail_symbols,
+      u_ingress.next.last,
+      u_ingress.next.frame.profile
+  );
+
+  assign head_step_legal = u_ingress.head_valid ?
+      (u_ingress.group_index_q <= u_ingress.head.last_group &&
+       32'(u_ingress.position_q) == 32'(u_ingress.group_index_q) * 32'(u_ingress.head.slot_symbols)) :
+      (u_ingress.group_index_q == '0 && u_ingress.position_q == '0);
+
+  assign frame_slot_symbols = SymbolsPerSlot[mode_of(u_ingress.frame_q.profile)];
+  assign frame_size_legal = !u_ingress.in_frame_q ||
+      (frame_slot_symbols != '0 && u_ingress.slot_symbols_q == frame_slot_symbols);
+
+  always_comb begin
+    if (rst_ni) begin
+      skid_count : assert (skid_count_legal);
+      skid_head_split : assert (head_split_legal);
+      skid_next_split : assert (next_split_legal);
+      skid_head_step : assert (head_step_legal);
+      frame_sized : assert (frame_size_legal);
+    end
+  end
+
   // Progress premises: inputs always offered and prior frames of at most two beats
   logic prior_open_q;
 
