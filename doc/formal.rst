@@ -29,9 +29,8 @@ start ``sby`` from there if you run a job by hand::
 
    cd dv/formal && sby -f -j 8 --prefix ../../build/formal/flow flow.sby
 
-Every proof below is unbounded except the ingress tasks ``bmc_l3`` and
-``bmc_l4`` (see `Sizes`_). k-induction tasks give their induction depth k,
-and abc pdr needs none.
+Every proof below is unbounded. k-induction tasks give their induction
+depth k, and abc pdr needs none.
 
 .. list-table::
    :header-rows: 1
@@ -61,9 +60,9 @@ and abc pdr needs none.
    * - ``ingress``
      - iol_ingress with iol_skid and iol_prior_gearbox
      - Lanes 1 to 4, other fields default
-     - ``prove_*`` and ``progress_*`` (abc pdr), ``bmc_l3`` and
-       ``bmc_l4`` (smtbmc bitwuzla, 8 steps), ``cover_l2`` (16 steps),
-       listed under `Sizes`_
+     - five proof tasks per lane count (abc pdr, and k-induction with
+       smtbmc bitwuzla at k = 4 for the symbol order), ``cover_l2`` (16
+       steps), listed under `Sizes`_
 
 All 22 tasks passed in one run of ``make formal``, which took 618 s with
 every job started at once. The machine had 8 cores and was shared with
@@ -304,71 +303,86 @@ maximum order and table depth. These give S = 1, 2 and 4 (and 3 at three
 lanes), so every split of a beat occurs: one group, equal groups, a shorter
 last group, and four one-symbol groups.
 
-At one and two lanes every safety property and both progress bounds are
-proved unbounded, with iterative and posterior frames for the safety
-properties. At three and four lanes abc pdr does not close on every
-property within the time limit. There, the properties that close are
-proved unbounded in tasks of their own, and the remaining safety
-properties are checked to a bounded depth of 8 cycles. Eight cycles from
-reset reach a frame binding, a beat split into up to four groups and the
-look-ahead on the beat after it, but they are not shown to reach every
-state, so the bounded tasks do not prove those properties. The unbounded
-tasks at three and four lanes take posterior frames only. A group of an
-iterative frame differs only in that its release can be held back until
-its priors are aligned, and a held-back release leaves the step through the
-beat (position, group index and the pop of the beat) unchanged. The proofs
-at one and two lanes cover held-back releases.
+Every ingress property is proved unbounded at every lane count. Each lane
+count has five proof tasks, split by property so that each closes on its
+own, and one cover task runs at two lanes.
 
 .. list-table::
    :header-rows: 1
 
-   * - Task
-     - Lanes
+   * - Tasks
      - Frames
      - Properties
-     - Proof
-   * - ``prove_l1``, ``prove_l2``
-     - 1, 2
+     - Engine
+   * - ``held_l1`` to ``held_l4``
      - all
-     - every safety property
-     - unbounded
-   * - ``prove_l3a``, ``prove_l4a``
-     - 3, 4
-     - posterior
      - ``group_held``, ``group_size``
-     - unbounded
-   * - ``prove_l3d``, ``prove_l4d``
-     - 3, 4
-     - posterior
-     - ``group_frame_kept``, ``group_frame_whole``
-     - unbounded
-   * - ``bmc_l3``, ``bmc_l4``
-     - 3, 4
+     - abc pdr
+   * - ``bind_l1`` to ``bind_l4``
      - all
-     - every safety property
-     - bounded, 8 cycles
-   * - ``progress_l1``, ``progress_l2``
-     - 1, 2
+     - ``group_frame_kept``, ``group_frame_whole``
+     - abc pdr
+   * - ``order_l1`` to ``order_l4``
+     - all
+     - ``group_symbols_in_order``, ``symbols_not_invented``,
+       ``symbols_in_flight``, ``symbols_held``, ``group_size`` and the
+       lemmas below
+     - k-induction, smtbmc bitwuzla, k = 4
+   * - ``frame_l1`` to ``frame_l4``
+     - all
+     - ``group_single_frame``, ``group_single_beat``,
+       ``group_first_flag``, ``group_frame_counted``, ``frames_in_flight``
+     - abc pdr
+   * - ``progress_l1`` to ``progress_l4``
      - posterior
      - ``group_offered_in_time``, ``group_frame_fed``
-     - unbounded
-   * - ``progress_l3o``, ``progress_l4o``
-     - 3, 4
-     - posterior
-     - ``group_offered_in_time``
-     - unbounded
+     - abc pdr
    * - ``cover_l2``
-     - 2
      - all
      - the cover points
-     - 16 steps
+     - smtbmc bitwuzla, 16 steps
 
-The symbol order, the frame flags and counts and ``group_frame_fed`` are
-therefore proved at one and two lanes only, and the progress bound of an
-accepted symbol is proved at one and two lanes and at the default build for
-everything behind the ingress. The ``held_*_numbered`` invariants number
-every held symbol and are meant to let those proofs close at three and four
-lanes, which they do not yet do within the limit.
+The order tasks close by k-induction because the harness states which
+states of the skid buffer and the group register can be reached. These
+lemmas are proved in the same induction as the properties they support.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Meaning
+   * - ``held_offer_numbered``, ``held_head_numbered``,
+       ``held_next_numbered``
+     - Every held symbol carries the number that follows the symbols ahead
+       of it, in the order group register, rest of the head beat, next beat.
+   * - ``skid_count``
+     - The skid buffer holds at most two beats and is not ready when full.
+   * - ``skid_head_split``, ``skid_next_split``
+     - A held beat has at most ``Lanes`` symbols and the S of its frame's
+       mode, and it splits into ``last_group`` groups of S and a last group
+       of 1 to S symbols. A held empty beat carries ``tlast``.
+   * - ``skid_head_step``
+     - The position in the head beat is the group index times S, and both
+       are zero while the skid buffer is empty.
+   * - ``frame_sized``
+     - While a frame is open on the input side, its stored S is that of its
+       mode.
+
+Without these lemmas, k-induction of the order properties did not close at
+depth 8, and abc pdr did not close on them within the time limit at three
+and four lanes.
+
+Every proof task cuts the prior gearbox at its outputs. Its ready flag, its
+priors and the prior stream's ``tready`` become free inputs, and the
+gearbox drops out of the model. A group of an iterative frame can then be
+held back for any number of cycles, or released whenever the rest of the
+ingress allows it, whatever the prior stream does. The cut only adds
+behaviour and no property reads a prior, so a property proved with the cut
+holds with the real gearbox. It also makes the model small enough for abc
+pdr to close at three and four lanes. The cover task keeps the real
+gearbox, so its cover points show iterative frames with real prior
+alignment. The progress tasks take posterior frames only, in which the
+gearbox's ready flag is never read.
 
 Assumptions
 -----------
@@ -417,9 +431,11 @@ the table says otherwise.
      - Nothing. Resets in mid-traffic are covered by simulation only.
 
 The ``post`` job first proves ``post_queue_short`` on its own with abc pdr
-and then uses it as an assumption in its k-induction. The ingress
-``progress`` tasks use the safety properties proved by the ``prove`` tasks
-the same way.
+and then uses it as an assumption in its k-induction. Each ingress
+``progress`` task assumes every safety property and lemma of its lane
+count in the same way. The other ingress tasks prove them on a model with
+more behaviour (iterative frames and no premise on the input), so the
+assumptions hold in every state the progress task reaches.
 
 Limits
 ------
@@ -430,12 +446,6 @@ The proofs do not cover the following, which simulation covers instead:
 - a reset after the first cycle
 - progress of iterative frames, whose groups also wait for priors
 - progress while ``m_axis_llr_tready`` is ever low
-
-At three and four lanes the ingress's symbol order, frame flags and
-counts, ``symbols_in_flight`` and ``group_frame_fed`` are checked to 8
-cycles only (see `Sizes`_). Simulation, with the SVA twins, covers them at
-three and four lanes on the default build and the three-lane build of
-``tests/test_builds.py``.
 
 Checkers in simulation
 ----------------------
@@ -449,6 +459,7 @@ assumption as an assertion. In simulation they compare against queues of
 every accepted symbol, every taken group and every expected beat instead of
 one followed item, so the auxiliary invariants that place the followed item
 (``post_watch_*``, ``post_out_keep``, ``held_*_numbered``), the lemmas of
+the ingress proof (``skid_*``, ``frame_sized``), the lemmas of
 the flow proof (``flow_credit_balance``, ``flow_wait_window_clear``,
 ``flow_fill_counted``) and the progress lemma ``frames_posterior`` have no
 twin. A progress twin checks its bound only while the premises of its proof
