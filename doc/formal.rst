@@ -64,9 +64,9 @@ depth k, and abc pdr needs none.
        smtbmc bitwuzla at k = 4 for the symbol order), ``cover_l2`` (16
        steps), listed under `Sizes`_
 
-All 22 tasks passed in one run of ``make formal``, which took 618 s with
+All 30 tasks passed in one run of ``make formal``, which took 254 s with
 every job started at once. The machine had 8 cores and was shared with
-other builds at a load average of 36 to 56, so the times below are upper
+other builds at a load average of 9 to 20, so the times below are upper
 figures, and on a quiet machine the target takes less.
 
 .. list-table::
@@ -78,24 +78,24 @@ figures, and on a quiet machine the target takes less.
      - Job time
    * - ``sched``
      - 2
-     - ``prove``, 339 s
-     - 341 s
+     - ``prove``, 95 s
+     - 96 s
    * - ``order``
      - 2
-     - ``cover``, 546 s
-     - 547 s
+     - ``cover``, 253 s
+     - 254 s
    * - ``post``
      - 3
-     - ``prove``, 216 s
-     - 218 s
+     - ``prove``, 69 s
+     - 70 s
    * - ``flow``
      - 2
-     - ``cover``, 243 s
-     - 245 s
+     - ``cover``, 78 s
+     - 79 s
    * - ``ingress``
-     - 13
-     - ``prove_l2``, 615 s
-     - 618 s
+     - 21
+     - ``frame_l4``, 194 s
+     - 195 s
 
 The cover tasks show that the assumptions leave the interesting cases
 reachable: a four-pass symbol, a single-pass slot four idle cycles after a
