@@ -369,8 +369,8 @@ lemmas are proved in the same induction as the properties they support.
        mode.
 
 Without these lemmas, k-induction of the order properties did not close at
-depth 8, and abc pdr did not close on them within the time limit at three
-and four lanes.
+depth 8, and abc pdr, with the gearbox cut as below, did not close on them
+within the 900 s time limit at three and four lanes.
 
 Every proof task cuts the prior gearbox at its outputs. Its ready flag, its
 priors and the prior stream's ``tready`` become free inputs, and the
@@ -378,8 +378,7 @@ gearbox drops out of the model. A group of an iterative frame can then be
 held back for any number of cycles, or released whenever the rest of the
 ingress allows it, whatever the prior stream does. The cut only adds
 behaviour and no property reads a prior, so a property proved with the cut
-holds with the real gearbox. It also makes the model small enough for abc
-pdr to close at three and four lanes. The cover task keeps the real
+holds with the real gearbox. The cover task keeps the real
 gearbox, so its cover points show iterative frames with real prior
 alignment. The progress tasks take posterior frames only, in which the
 gearbox's ready flag is never read.
