@@ -308,8 +308,7 @@ the number of further slots that can be needed to fill that beat. At every
 build F = 31, and at the default build R = 30, so the bound is 1406 cycles.
 It is an upper bound put together from proved bounds in the formal
 verification document, and it is far above the latency of a steady stream.
-At three and four lanes part of the ingress share of it is checked to a
-bounded depth only. With ``tready`` low at times, or with priors, no bound
+With ``tready`` low at times, or with priors, no bound
 is stated.
 
 Register map

@@ -110,12 +110,6 @@ come from `make targets` (32 codewords of 2304 bits per point).
   no path has been pipelined on the strength of it. A complete flat run
   needs about 2.5 hours and 13 GB on a quiet machine.
 - `make pnr` (layout at both corners) is not built yet.
-- `make formal` proves the ingress at three and four lanes only in part.
-  `group_held`, `group_size`, the frame binding and `group_offered_in_time`
-  are proved unbounded, but the symbol order, frame flags and counts,
-  `symbols_in_flight` and `group_frame_fed` are checked to 8 cycles only,
-  because abc pdr does not close on them within the time limit, and that
-  depth is not shown to suffice.
 - The bound on every symbol's output (1406 cycles at the default build) is
   proved only with `m_axis_llr_tready` held high, continuous input and
   posterior frames. No bound is proved for iterative frames or under output
