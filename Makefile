@@ -33,8 +33,21 @@ l1-q12-t256-w8.files := dv/tb/iol_top_build.sv
 # Units whose mutant rows run in CI
 CI_MUTANT_UNITS := ingress sched axis point fold post regs
 
+# Parallel work follows the machine. A simulation worker needs well under
+# 1 GB and a mutant row about 1 GB while it compiles, so 2 GB per worker and
+# 4 GB per row leave room for the builds that run beside them. Verilator
+# splits its C++ into as many files as it has build jobs, so the default
+# build compiles no faster than its largest file unless the jobs grow with
+# the cores.
+CORES := $(shell nproc)
+MEMORY_GB := $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+TEST_JOBS ?= $(shell echo $$(( $(CORES) < $(MEMORY_GB) / 2 ? $(CORES) : $(MEMORY_GB) / 2 )))
+MUTANT_JOBS ?= $(shell echo $$(( $(CORES) < $(MEMORY_GB) / 4 ? $(CORES) : $(MEMORY_GB) / 4 )))
+BUILD_JOBS ?= $(shell echo $$(( $(CORES) / 2 > 2 ? $(CORES) / 2 : 2 )))
+
 PYTHON := python3
-PY_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-apb==1.1.0 pytest==9.2.0 numpy==2.4.6
+PY_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-apb==1.1.0 pytest==9.2.0 pytest-xdist==3.8.0 \
+  numpy==2.4.6
 
 # Slang adds its extra and conversion warnings to the defaults. Its other
 # pedantic groups (mixed-width arithmetic, useless casts) are left out because
@@ -59,20 +72,23 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) 
 # Mutants of the given units, or of every unit in the table
 UNITS ?=
 
-.PHONY: help setup ci lint elab test coverage synth mutants mutants-ci format-check clean targets builds error-study
+.PHONY: help setup ci lint elab test coverage test-coverage synth mutants mutants-ci format-check clean targets \
+  builds error-study
 
 help:
 	@echo "Targets:"
 	@echo "  setup         install the pinned Python packages"
-	@echo "  ci            lint, elab, test, coverage and the enabled mutant shares"
+	@echo "  ci            lint, elab, test with coverage, formal and the enabled mutant shares"
 	@echo "  lint          Verilator -Wall and slang on every build in the list ($(BUILDS))"
 	@echo "  elab          Yosys elaboration checks of iol_top"
 	@echo "  test          cocotb tests under dv/"
 	@echo "  coverage      line, branch and cover-point coverage of the RTL"
+	@echo "  test-coverage test and coverage from one run on coverage builds"
 	@echo "  targets       accuracy and GMI targets on the RTL, full set"
 	@echo "  builds        top-level regression on every build of the range set"
 	@echo "  error-study   accuracy and GMI study on the bit-exact model"
 	@echo "  synth         ASAP7 synthesis and slow-corner timing at 533 MHz"
+	@echo "  formal        SymbiYosys proofs"
 	@echo "  mutants       mutant rows of UNITS (all units if empty)"
 	@echo "  format-check  verible-verilog-format --verify on rtl/"
 	@echo "  clean         remove $(BUILD)/"
@@ -80,7 +96,30 @@ help:
 setup:
 	$(PYTHON) -m pip install --disable-pip-version-check $(PY_PACKAGES)
 
-ci: lint elab test coverage mutants-ci
+# Run every check and report each one with its time. The proofs run in the
+# background from the start because they need only two cores.
+CI_STAGES := lint elab test-coverage mutants-ci
+
+ci:
+	@mkdir -p $(BUILD)/ci
+	@start=$$SECONDS; status=0; summary=""; \
+	echo "ci: $(CORES) cores, $(MEMORY_GB) GB, $(TEST_JOBS) simulation workers, $(MUTANT_JOBS) mutant rows at once"; \
+	echo "ci: [0 s] formal starts in the background, log in $(BUILD)/ci/formal.log"; \
+	$(MAKE) --no-print-directory formal > $(BUILD)/ci/formal.log 2>&1 & formal=$$!; \
+	for stage in $(CI_STAGES); do \
+	  echo "ci: [$$((SECONDS - start)) s] $$stage"; \
+	  stage_start=$$SECONDS; result=PASS; \
+	  $(MAKE) --no-print-directory $$stage || { result=FAIL; status=1; }; \
+	  summary="$$summary$$stage $$result $$((SECONDS - stage_start)) s\n"; \
+	  echo "ci: [$$((SECONDS - start)) s] $$stage $$result"; \
+	done; \
+	echo "ci: [$$((SECONDS - start)) s] waiting for formal"; \
+	result=PASS; wait $$formal || { result=FAIL; status=1; }; \
+	cat $(BUILD)/ci/formal.log; \
+	summary="$${summary}formal $$result (background)\n"; \
+	echo "ci: summary"; printf "$$summary" | sed 's/^/ci:   /'; \
+	echo "ci: took $$((SECONDS - start)) s"; \
+	exit $$status
 
 # Lint every shipped build
 lint: $(addprefix lint-,$(BUILDS))
@@ -106,30 +145,58 @@ elab:
 	cat $(BUILD)/elab/summary.txt 2>/dev/null || echo "elab: FAIL, no summary, see $(BUILD)/elab/yosys.log" >&2; \
 	exit $$status
 
-# Run the cocotb tests, where no test collected is a failure
+# Run pytest in parallel on $(1) with the environment $(2) and write a JUnit
+# report to $(3). The top-level builds start at once in the background, and a
+# worker that needs one waits on its lock. No test collected is a failure.
+define run_pytest
+	@mkdir -p $(dir $(3))
+	@start=$$SECONDS; \
+	$(2) IOL_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) dv/tb/sim.py > $(basename $(3))-builds.log 2>&1 & builds=$$!; \
+	status=0; $(2) IOL_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist loadgroup \
+	  -o cache_dir=$(BUILD)/pytest_cache --junitxml=$(3) $(1) || status=$$?; \
+	wait $$builds || { cat $(basename $(3))-builds.log; echo "pytest: FAIL, a top-level build failed" >&2; status=1; }; \
+	echo "pytest: $(TEST_JOBS) workers took $$((SECONDS - start)) s"; \
+	if [ $$status -eq 5 ]; then echo "pytest: FAIL, no tests collected under $(1)" >&2; exit 1; fi; \
+	if [ $$status -ne 0 ]; then echo "pytest: FAIL, exit code $$status" >&2; fi; \
+	exit $$status
+endef
+
+# Run the cocotb tests
 test:
 	@echo "test: pytest on dv/"
-	@status=0; IOL_BUILD_JOBS=2 $(PYTHON) -m pytest -v -o cache_dir=$(BUILD)/pytest_cache dv || status=$$?; \
-	if [ $$status -eq 5 ]; then echo "test: FAIL, no tests collected under dv/" >&2; exit 1; fi; \
-	if [ $$status -ne 0 ]; then echo "test: FAIL, pytest exit code $$status" >&2; fi; \
-	exit $$status
+	$(call run_pytest,dv,,$(BUILD)/tests/junit.xml)
 
 # Run the top-level and fold tests on coverage builds, then merge and check
 COVERAGE_TESTS := dv/fold dv/tests
 COVERAGE_RUNS := $(BUILD)/coverage/top $(BUILD)/coverage/fold $(BUILD)/builds/coverage
 COVERAGE_TARGET := 90
+COVERAGE_REPORT = $(PYTHON) dv/coverage/report.py --target $(COVERAGE_TARGET) $(COVERAGE_RUNS)
 
-coverage:
+coverage-clean:
 	@echo "coverage: removing the results of earlier runs"
 	@for dir in $(COVERAGE_RUNS); do [ ! -d $$dir ] || find $$dir -name coverage.dat -delete; done
+
+coverage: coverage-clean
 	@echo "coverage: pytest on $(COVERAGE_TESTS) with IOL_COVERAGE=1"
-	@start=$$SECONDS; tests=0; \
-	IOL_COVERAGE=1 IOL_BUILD_JOBS=2 $(PYTHON) -m pytest -v -o cache_dir=$(BUILD)/coverage/pytest_cache \
-	  $(COVERAGE_TESTS) || tests=$$?; \
-	echo "coverage: tests took $$((SECONDS - start)) s"; \
-	report=0; $(PYTHON) dv/coverage/report.py --target $(COVERAGE_TARGET) $(COVERAGE_RUNS) || report=$$?; \
-	if [ $$tests -ne 0 ]; then echo "coverage: FAIL, pytest exit code $$tests" >&2; exit 1; fi; \
+	@tests=0; $(MAKE) --no-print-directory coverage-tests || tests=$$?; \
+	report=0; $(COVERAGE_REPORT) || report=$$?; \
+	if [ $$tests -ne 0 ]; then echo "coverage: FAIL, the tests failed" >&2; exit 1; fi; \
 	exit $$report
+
+coverage-tests:
+	$(call run_pytest,$(COVERAGE_TESTS),IOL_COVERAGE=1,$(BUILD)/coverage/junit.xml)
+
+# Run the whole suite once on coverage builds, which carry the same assertions,
+# so that the test verdict and the coverage report come from one run
+test-coverage: coverage-clean
+	@echo "test-coverage: pytest on dv/ with IOL_COVERAGE=1"
+	@tests=0; $(MAKE) --no-print-directory test-coverage-tests || tests=$$?; \
+	report=0; $(COVERAGE_REPORT) || report=$$?; \
+	if [ $$tests -ne 0 ]; then echo "test-coverage: FAIL, the tests failed" >&2; exit 1; fi; \
+	exit $$report
+
+test-coverage-tests:
+	$(call run_pytest,dv,IOL_COVERAGE=1,$(BUILD)/coverage/junit.xml)
 
 # Synthesize and time the default build
 synth:
@@ -150,13 +217,13 @@ synth:
 
 # Run mutant rows against their catching tests
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 3 $(if $(strip $(UNITS)),--units $(UNITS))
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(strip $(UNITS)),--units $(UNITS))
 
 mutants-ci:
 	@if [ -z "$(strip $(CI_MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit enabled for CI"; \
 	else \
-	  $(PYTHON) scripts/mutants.py run --jobs 3 --units $(CI_MUTANT_UNITS); \
+	  $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --units $(CI_MUTANT_UNITS); \
 	fi
 
 # Measure the accuracy and GMI targets on the RTL, full set
@@ -185,7 +252,7 @@ format-check:
 FORMAL_JOBS := sched order post ingress
 FORMAL_BUILD := $(BUILD)/formal
 
-.PHONY: formal
+.PHONY: formal coverage-clean coverage-tests test-coverage-tests
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)

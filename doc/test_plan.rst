@@ -28,6 +28,9 @@ Running the checks
    * - ``make coverage``
      - the fold testbench and the top-level suite on coverage builds, then
        the coverage report and the cover points below
+   * - ``make test-coverage``
+     - everything that ``make test`` runs, once, on coverage builds, then the
+       coverage report (``make ci`` uses this run for both verdicts)
 
 Features and their tests
 ------------------------

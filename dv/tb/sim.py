@@ -169,3 +169,40 @@ def run_top(build, module, testcase, seed, extra_env=None, name=None):
         build_dir=build.directory,
         test_dir=test_dir,
     )
+
+
+def build_all(names):
+    """Build several configurations at once, for a parallel test run that follows."""
+    from concurrent.futures import ProcessPoolExecutor
+
+    with ProcessPoolExecutor(max_workers=len(names)) as pool:
+        failures = []
+        for name, future in [(name, pool.submit(_build_one, name)) for name in names]:
+            error = future.result()
+            if error:
+                failures.append(f"{name}: {error}")
+    return failures
+
+
+def _build_one(name):
+    try:
+        build_top(name)
+    except RuntimeError as error:
+        return str(error)
+    return None
+
+
+if __name__ == "__main__":
+    import time
+
+    # Build the named configurations, or those of the top-level suite
+    setup_path()
+    from test_builds import CI_BUILDS
+
+    names = sys.argv[1:] or [DEFAULT_BUILD] + CI_BUILDS
+    started = time.monotonic()
+    problems = build_all(names)
+    for problem in problems:
+        print(f"build: FAIL, {problem}", file=sys.stderr)
+    print(f"build: {len(names)} builds took {time.monotonic() - started:.0f} s", flush=True)
+    sys.exit(1 if problems else 0)

@@ -38,7 +38,7 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | Command | What it does |
 | --- | --- |
 | `make setup` | installs the pinned Python packages |
-| `make ci` | the test command: lint, elab, test, coverage and the mutant rows |
+| `make ci` | the test command: lint, elab, one test run on coverage builds, formal and the mutant rows |
 | `make lint` | Verilator `-Wall` and slang on every build in the list |
 | `make elab` | Yosys reads the design and checks for latches, loops and undriven nets |
 | `make test` | model checks, the fold unit testbench and the top-level cocotb tests |
@@ -46,14 +46,22 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make error-study` | the accuracy and GMI study on the bit-exact model |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
+| `make test-coverage` | `make test` and `make coverage` from one run on coverage builds, as in `make ci` |
 | `make builds` | the top-level regression on every build of the range set |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | planted one-line faults against their catching tests |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, the
 OpenROAD flow scripts for ASAP7, Python 3.11 with cocotb 2.1.0,
-cocotbext-axi 0.1.28, cocotbext-apb 1.1.0 and NumPy. CI runs `bash .ci/run`,
-which installs the Python packages and runs `make ci`.
+cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest-xdist and NumPy. CI runs
+`bash .ci/run`, which installs the Python packages and runs `make ci`.
+
+The tests run in parallel, one simulation per core, and the mutant rows one
+per core, each capped by memory. Set `TEST_JOBS`, `MUTANT_JOBS` or
+`BUILD_JOBS` on the make command line to use fewer cores. `make ci` runs the
+suite once on coverage builds, which carry the same assertions as the test
+builds, and takes both the test verdict and the coverage report from that
+run. The proofs of `make formal` run beside the other checks.
 
 ## Measured results
 
