@@ -23,6 +23,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 KEY_COLUMNS = ["id", "unit", "file", "class", "operator", "old", "new", "test", "disposition"]
 DEFAULT_SEED = "iola-sdm"
 MAX_WAIVED = 2
+ROW_TIMEOUT = 1800
+BASELINE_TIMEOUT = 3600
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|last|first|state|count|credit|seq|pass|busy|pending|swap|bank|"
@@ -457,41 +459,29 @@ def build_group(test):
     return match.group(1) if match else "default"
 
 
-def baseline(tests, jobs):
-    """Run every catching test on an unchanged copy, return {test: time-out} or exit."""
-    folder = WORK / "baseline"
-    copy_tree(folder)
-    groups = {}
-    for test in sorted(tests):
-        groups.setdefault(build_group(test), []).append(test)
+def build_size(test):
+    """Rough size of the build a test runs on, to start the longest builds first."""
+    group = build_group(test)
+    if group == "fold":
+        return 0
+    match = re.fullmatch(r"l(\d+)-q(\d+)-t\d+-w\d+", group)
+    return int(match.group(1)) << int(match.group(2)) if match else 4 << 12
 
-    def run_group(name):
-        print(f"mutants: baseline {name}: {' '.join(test_name(t) for t in groups[name])}", flush=True)
-        report = WORK / f"baseline-{name}.xml"
-        report.unlink(missing_ok=True)
-        code, seconds, log = run_pytest(groups[name], folder, 3600, report)
-        return name, code, seconds, log, test_results(report)
 
-    limits = {}
-    failures = []
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, code, seconds, log, results in pool.map(run_group, groups):
-            (WORK / f"baseline-{name}.log").write_text(log)
-            missing = [t for t in groups[name] if not results.get(test_name(t), False)]
-            if code != 0 or missing:
-                print(log[-4000:])
-                failures.append(f"{name} ({'time-out' if code is None else f'exit {code}'}, "
-                                f"not passed: {' '.join(missing) or 'none'})")
-                continue
-            # A mutant run builds once and runs one test, which the group run bounds
-            limit = max(300.0, 3 * seconds + 60)
-            for test in groups[name]:
-                limits[test] = limit
-            print(f"mutants: baseline {name} passed in {seconds:.0f} s, time-out {limit:.0f} s", flush=True)
-    shutil.rmtree(folder, ignore_errors=True)
-    if failures:
-        sys.exit("mutants: FAIL, catching tests do not pass on the unchanged RTL: " + "; ".join(failures))
-    return limits
+def run_baseline(name, tests, folder):
+    """Run one build's catching tests on the unchanged copy, return a failure or None."""
+    print(f"mutants: baseline {name}: {' '.join(test_name(t) for t in tests)}", flush=True)
+    report = WORK / f"baseline-{name}.xml"
+    report.unlink(missing_ok=True)
+    code, seconds, log = run_pytest(tests, folder, BASELINE_TIMEOUT, report)
+    (WORK / f"baseline-{name}.log").write_text(log)
+    results = test_results(report)
+    missing = [t for t in tests if not results.get(test_name(t), False)]
+    if code != 0 or missing:
+        print(log[-4000:])
+        return f"{name} ({'time-out' if code is None else f'exit {code}'}, not passed: {' '.join(missing) or 'none'})"
+    print(f"mutants: baseline {name} passed in {seconds:.0f} s", flush=True)
+    return None
 
 
 def run_row(row, top, limit, keep):
@@ -547,7 +537,7 @@ def run(args):
     if changed:
         sys.exit(f"mutants: FAIL, rows {' '.join(changed)} differ from the committed table, commit it first")
 
-    # Check that the unchanged units build and that every catching test passes
+    # Check that the unchanged units build
     WORK.mkdir(parents=True, exist_ok=True)
     tops = {row["file"]: module_name(Path(row["file"])) for row in selected if Path(row["file"]).exists()}
     for file_name, top in sorted(tops.items()):
@@ -555,27 +545,46 @@ def run(args):
         if not ok:
             print(log[-4000:])
             sys.exit(f"mutants: FAIL, {top} in {file_name} does not build unchanged")
-    limits = baseline({row["test"] for row in selected}, args.jobs)
-    if args.timeout:
-        limits = {test: args.timeout for test in limits}
 
-    # Run the rows, those of the top-level build first because they take longest
-    order = sorted(selected, key=lambda row: build_group(row["test"]) == "fold")
-    print(f"mutants: running {len(order)} rows, {args.jobs} at a time", flush=True)
+    # Group the catching tests by the build they share for the unchanged copy
+    groups = {}
+    for test in sorted({row["test"] for row in selected}):
+        groups.setdefault(build_group(test), []).append(test)
+    baseline_folder = WORK / "baseline"
+    copy_tree(baseline_folder)
+
+    # Run the unchanged copy beside the rows, largest builds first. A row's
+    # outcome counts only if every catching test passes on the unchanged copy.
+    order = sorted(selected, key=lambda row: -build_size(row["test"]))
+    baseline_order = sorted(groups, key=lambda name: -build_size(groups[name][0]))
+    print(f"mutants: running {len(order)} rows and {len(groups)} baseline builds, {args.jobs} at a time", flush=True)
     counts = {}
+    baseline_failures = []
+    done = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(run_row, row, tops.get(row["file"]), limits[row["test"]], args.keep): row for row in order
-        }
-        for number, future in enumerate(as_completed(futures), start=1):
+        futures = {pool.submit(run_baseline, name, groups[name], baseline_folder): None for name in baseline_order}
+        futures.update({
+            pool.submit(run_row, row, tops.get(row["file"]), args.timeout, args.keep): row for row in order
+        })
+        for future in as_completed(futures):
             row = futures[future]
+            if row is None:
+                failure = future.result()
+                if failure:
+                    baseline_failures.append(failure)
+                continue
             outcome, seconds, log = future.result()
             row["status"] = outcome
             counts[outcome] = counts.get(outcome, 0) + 1
             (WORK / f"{row['id']}.log").write_text(log)
-            print(f"mutants: [{number}/{len(order)}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
+            done += 1
+            print(f"mutants: [{done}/{len(order)}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"{row['operator']} -> {outcome} ({seconds:.0f} s)", flush=True)
-            write_table(rows)
+    shutil.rmtree(baseline_folder, ignore_errors=True)
+    if baseline_failures:
+        sys.exit("mutants: FAIL, catching tests do not pass on the unchanged RTL, so no outcome counts: "
+                 + "; ".join(baseline_failures))
+    write_table(rows)
 
     # Summarize and judge
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
@@ -625,8 +634,10 @@ def main():
     run_parser = commands.add_parser("run", help="run rows against their tests")
     run_parser.add_argument("--units", nargs="+", help="units to run (default all)")
     run_parser.add_argument("--ids", nargs="+", help="row ids to run")
-    run_parser.add_argument("--timeout", type=float, help="seconds per test (default from the baseline)")
-    run_parser.add_argument("--jobs", type=int, default=3, help="mutants built and run at once (default 3)")
+    run_parser.add_argument("--timeout", type=float, default=ROW_TIMEOUT,
+                            help=f"seconds per row, build included (default {ROW_TIMEOUT})")
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                            help="rows built and run at once (default half the cores)")
     run_parser.add_argument("--keep", action="store_true", help="keep the RTL copies")
 
     commands.add_parser("prune", help="remove rows that did not build or whose line is gone")
