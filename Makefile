@@ -97,7 +97,8 @@ setup:
 	$(PYTHON) -m pip install --disable-pip-version-check $(PY_PACKAGES)
 
 # Run every check and report each one with its time. The proofs run in the
-# background from the start because they need only two cores.
+# background from the start because they need only two cores, and the builds
+# of the lint list run side by side.
 CI_STAGES := lint elab test-coverage mutants-ci
 
 ci:
@@ -105,18 +106,20 @@ ci:
 	@start=$$SECONDS; status=0; summary=""; \
 	echo "ci: $(CORES) cores, $(MEMORY_GB) GB, $(TEST_JOBS) simulation workers, $(MUTANT_JOBS) mutant rows at once"; \
 	echo "ci: [0 s] formal starts in the background, log in $(BUILD)/ci/formal.log"; \
-	$(MAKE) --no-print-directory formal > $(BUILD)/ci/formal.log 2>&1 & formal=$$!; \
+	{ formal_start=$$SECONDS; code=0; $(MAKE) --no-print-directory formal || code=$$?; \
+	  echo "formal: took $$((SECONDS - formal_start)) s"; exit $$code; } > $(BUILD)/ci/formal.log 2>&1 & formal=$$!; \
 	for stage in $(CI_STAGES); do \
 	  echo "ci: [$$((SECONDS - start)) s] $$stage"; \
 	  stage_start=$$SECONDS; result=PASS; \
-	  $(MAKE) --no-print-directory $$stage || { result=FAIL; status=1; }; \
+	  jobs=""; [ $$stage != lint ] || jobs="-j $(CORES) --output-sync=target"; \
+	  $(MAKE) --no-print-directory $$jobs $$stage || { result=FAIL; status=1; }; \
 	  summary="$$summary$$stage $$result $$((SECONDS - stage_start)) s\n"; \
 	  echo "ci: [$$((SECONDS - start)) s] $$stage $$result"; \
 	done; \
 	echo "ci: [$$((SECONDS - start)) s] waiting for formal"; \
 	result=PASS; wait $$formal || { result=FAIL; status=1; }; \
 	cat $(BUILD)/ci/formal.log; \
-	summary="$${summary}formal $$result (background)\n"; \
+	summary="$${summary}formal $$result $$(sed -n 's/^formal: took //p' $(BUILD)/ci/formal.log) (background)\n"; \
 	echo "ci: summary"; printf "$$summary" | sed 's/^/ci:   /'; \
 	echo "ci: took $$((SECONDS - start)) s"; \
 	exit $$status
