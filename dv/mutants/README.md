@@ -28,11 +28,11 @@ scripts/mutants.py draw post --files rtl/iol_post.sv rtl/iol_llr_fifo.sv rtl/iol
 scripts/mutants.py draw regs --files rtl/iol_regs.sv rtl/iol_table.sv --count 4 --control 3 --test ...
 ```
 
-The point unit has no control lines, so the other units carry its share of the 15 control rows. Row M015 did not elaborate (slang rejects its out-of-range lane index) and was pruned, and M031 was drawn in its place by `scripts/mutants.py draw point --count 1 --control 0 --test ...`. The catching test of each row was then chosen by hand as the fastest test that exercises the line. Lines inside `ifndef SYNTHESIS` blocks, comments, declarations, parameter overrides of instances, elaboration checks and the generated level table are never drawn.
+The point unit has no control lines, so the other units carry its share of the 15 control rows. Row M015 did not elaborate (slang rejects its out-of-range lane index) and was pruned, and M031 was drawn in its place by `scripts/mutants.py draw point --count 1 --control 0 --test ...`. The catching test of each row was then chosen by hand as the fastest test that exercises the line. Because every row compiles its own simulator, rows were later moved to the smallest build whose test still kills them: `l1-q6-t16-w4` where one lane and a 16-point table suffice, and `l3-q10-t64-w5` where the fault needs several lanes or a 64-point table. Each new test was run against its row and killed it before the table was changed. Six rows stay on the default build. M009 and M011 need tables of 128 or more points and M029 a MATCH swap, which no test of a smaller build offers, and M005, M010 and M024 survived `every_mode` on both smaller builds as well as their own tests on the builds that offer them. Lines inside `ifndef SYNTHESIS` blocks, comments, declarations, parameter overrides of instances, elaboration checks and the generated level table are never drawn.
 
 ## Running
 
-Run every row with `make mutants`, or the rows of some units with `make mutants UNITS="fold post"`. The script refuses rows that differ from the committed table, so you must commit new rows before any run. It first runs each catching test on an unchanged copy and stops if one fails, then runs up to three mutants at a time, each building with two jobs. `make mutants-ci` runs the units listed in `CI_MUTANT_UNITS` in the Makefile. A unit joins that list once every one of its rows is killed or has a disposition. A run of all 30 rows took about 13 minutes with three mutants at a time, and each top-level mutant spends most of its 60 to 95 seconds in the Verilator build.
+Run every row with `make mutants`, or the rows of some units with `make mutants UNITS="fold post"`. The script refuses rows that differ from the committed table, so you must commit new rows before any run. It runs `MUTANT_JOBS` rows at once (the core count, capped at one row per 4 GB of memory), each building with two jobs, and starts with the rows of the largest builds. Beside the rows it runs every catching test on an unchanged copy, and the run fails whatever the rows gave if one of these tests does not pass there. A row that has not finished after 30 minutes, its build included, is a time-out. `make mutants-ci` runs the units listed in `CI_MUTANT_UNITS` in the Makefile. A unit joins that list once every one of its rows is killed or has a disposition.
 
 ## Rules
 
