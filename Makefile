@@ -155,7 +155,7 @@ define run_pytest
 	@mkdir -p $(dir $(3))
 	@start=$$SECONDS; \
 	$(2) IOL_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) dv/tb/sim.py > $(basename $(3))-builds.log 2>&1 & builds=$$!; \
-	status=0; $(2) IOL_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist loadgroup \
+	status=0; $(2) IOL_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist load \
 	  -o cache_dir=$(BUILD)/pytest_cache --junitxml=$(3) $(1) || status=$$?; \
 	wait $$builds || { cat $(basename $(3))-builds.log; echo "pytest: FAIL, a top-level build failed" >&2; status=1; }; \
 	echo "pytest: $(TEST_JOBS) workers took $$((SECONDS - start)) s"; \

@@ -1,5 +1,6 @@
 """Fold unit tests under pytest"""
 
+import fcntl
 import hashlib
 import os
 import sys
@@ -84,13 +85,18 @@ def runner():
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs
     simulator = FoldVerilator()
     print(f"build: verilator {TOP} from {rtl_dir()} into {build_dir()}", flush=True)
-    simulator.build(
-        sources=[cocotb_runner.VerilatorControlFile(control)] + sources,
-        hdl_toplevel=TOP,
-        build_args=BUILD_ARGS + COVERAGE_ARGS + ["--build-jobs", str(jobs)],
-        build_dir=build_dir(),
-        log_file=build_dir() / "build.log",
-    )
+
+    # Parallel workers share the build, so they take turns
+    build_dir().mkdir(parents=True, exist_ok=True)
+    with open(build_dir().parent / f"{build_dir().name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        simulator.build(
+            sources=[cocotb_runner.VerilatorControlFile(control)] + sources,
+            hdl_toplevel=TOP,
+            build_args=BUILD_ARGS + COVERAGE_ARGS + ["--build-jobs", str(jobs)],
+            build_dir=build_dir(),
+            log_file=build_dir() / "build.log",
+        )
     return simulator
 
 
