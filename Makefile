@@ -96,18 +96,14 @@ help:
 setup:
 	$(PYTHON) -m pip install --disable-pip-version-check $(PY_PACKAGES)
 
-# Run every check and report each one with its time. The proofs run in the
-# background from the start because they need only two cores, and the builds
-# of the lint list run side by side.
-CI_STAGES := lint elab test-coverage mutants-ci
+# Run every check and report each one with its time. The builds of the lint
+# list run side by side. The proofs run alone because each task has a
+# wall-clock limit that a busy machine can exceed.
+CI_STAGES := lint elab formal test-coverage mutants-ci
 
 ci:
-	@mkdir -p $(BUILD)/ci
 	@start=$$SECONDS; status=0; summary=""; \
 	echo "ci: $(CORES) cores, $(MEMORY_GB) GB, $(TEST_JOBS) simulation workers, $(MUTANT_JOBS) mutant rows at once"; \
-	echo "ci: [0 s] formal starts in the background, log in $(BUILD)/ci/formal.log"; \
-	{ formal_start=$$SECONDS; code=0; $(MAKE) --no-print-directory formal || code=$$?; \
-	  echo "formal: took $$((SECONDS - formal_start)) s"; exit $$code; } > $(BUILD)/ci/formal.log 2>&1 & formal=$$!; \
 	for stage in $(CI_STAGES); do \
 	  echo "ci: [$$((SECONDS - start)) s] $$stage"; \
 	  stage_start=$$SECONDS; result=PASS; \
@@ -116,10 +112,6 @@ ci:
 	  summary="$$summary$$stage $$result $$((SECONDS - stage_start)) s\n"; \
 	  echo "ci: [$$((SECONDS - start)) s] $$stage $$result"; \
 	done; \
-	echo "ci: [$$((SECONDS - start)) s] waiting for formal"; \
-	result=PASS; wait $$formal || { result=FAIL; status=1; }; \
-	cat $(BUILD)/ci/formal.log; \
-	summary="$${summary}formal $$result $$(sed -n 's/^formal: took //p' $(BUILD)/ci/formal.log) (background)\n"; \
 	echo "ci: summary"; printf "$$summary" | sed 's/^/ci:   /'; \
 	echo "ci: took $$((SECONDS - start)) s"; \
 	exit $$status

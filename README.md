@@ -61,7 +61,7 @@ per core, each capped by memory. Set `TEST_JOBS`, `MUTANT_JOBS` or
 `BUILD_JOBS` on the make command line to use fewer cores. `make ci` runs the
 suite once on coverage builds, which carry the same assertions as the test
 builds, and takes both the test verdict and the coverage report from that
-run. The proofs of `make formal` run beside the other checks.
+run.
 
 ## Measured results
 
