@@ -468,9 +468,15 @@ def build_size(test):
     return int(match.group(1)) << int(match.group(2)) if match else 4 << 12
 
 
+def say(text):
+    """Print one line in a single write, so that lines of parallel threads never mix."""
+    sys.stdout.write(text + "\n")
+    sys.stdout.flush()
+
+
 def run_baseline(name, tests, folder):
     """Run one build's catching tests on the unchanged copy, return a failure or None."""
-    print(f"mutants: baseline {name}: {' '.join(test_name(t) for t in tests)}", flush=True)
+    say(f"mutants: baseline {name}: {' '.join(test_name(t) for t in tests)}")
     report = WORK / f"baseline-{name}.xml"
     report.unlink(missing_ok=True)
     code, seconds, log = run_pytest(tests, folder, BASELINE_TIMEOUT, report)
@@ -478,9 +484,9 @@ def run_baseline(name, tests, folder):
     results = test_results(report)
     missing = [t for t in tests if not results.get(test_name(t), False)]
     if code != 0 or missing:
-        print(log[-4000:])
+        say(log[-4000:])
         return f"{name} ({'time-out' if code is None else f'exit {code}'}, not passed: {' '.join(missing) or 'none'})"
-    print(f"mutants: baseline {name} passed in {seconds:.0f} s", flush=True)
+    say(f"mutants: baseline {name} passed in {seconds:.0f} s")
     return None
 
 
@@ -578,8 +584,8 @@ def run(args):
             counts[outcome] = counts.get(outcome, 0) + 1
             (WORK / f"{row['id']}.log").write_text(log)
             done += 1
-            print(f"mutants: [{done}/{len(order)}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
-                  f"{row['operator']} -> {outcome} ({seconds:.0f} s)", flush=True)
+            say(f"mutants: [{done}/{len(order)}] {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                f"{row['operator']} -> {outcome} ({seconds:.0f} s)")
     shutil.rmtree(baseline_folder, ignore_errors=True)
     if baseline_failures:
         sys.exit("mutants: FAIL, catching tests do not pass on the unchanged RTL, so no outcome counts: "
