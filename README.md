@@ -84,6 +84,31 @@ that measured it.
 and 2,000 per GMI point) so that CI stays short. The table above gives the
 full set.
 
+### CI time
+
+The requirements aim at half an hour for `make ci`. The times below come
+from one `bash .ci/run` on a clean clone on an 8-core, 23 GB machine, while
+other builds held its load average between about 20 and 45. In that run
+the proofs ran beside the tests and two of their tasks reached their
+300-second limit, so `make ci` now runs them alone, and their time is that
+of `make formal` run alone afterwards.
+
+| Stage | Time | Command |
+| --- | --- | --- |
+| lint, six builds side by side | 68 s | `bash .ci/run` |
+| elab | 59 s | `bash .ci/run` |
+| test and coverage, 151 tests on 8 workers | 981 s | `bash .ci/run` |
+| mutants, 30 rows (all killed) 5 at a time | 942 s | `bash .ci/run` |
+| formal, alone, every task proved | 402 s | `make formal` |
+| whole run, proofs beside the tests | 34.2 minutes | `bash .ci/run` |
+
+With the proofs alone the stages add up to about 41 minutes on that
+machine, which is over the half hour. A run on an idle machine has not
+been measured. The run and the proofs used 104 minutes of CPU time, so a
+2-core machine needs about 55 minutes, well inside the 120-minute limit of
+CI. That figure is an estimate from the CPU time and was not measured on 2
+cores.
+
 ## Known issues
 
 - `make synth` has not yet produced a timing report for the full default
