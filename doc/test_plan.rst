@@ -42,6 +42,9 @@ Running the checks
      - the gate-level tests on the elaborated RTL of the same build
    * - ``make formal``
      - the SymbiYosys proofs of ``doc/formal.rst``
+   * - ``make test-coverage``
+     - everything that ``make test`` runs, once, on coverage builds, then the
+       coverage report (``make ci`` uses this run for both verdicts)
 
 Features and their tests
 ------------------------

@@ -38,7 +38,7 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | Command | What it does |
 | --- | --- |
 | `make setup` | installs the pinned Python packages |
-| `make ci` | the test command: lint, elab, test, coverage and the mutant rows |
+| `make ci` | the test command: lint, elab, one test run on coverage builds, formal and the mutant rows |
 | `make lint` | Verilator `-Wall` and slang on every build in the list |
 | `make elab` | Yosys reads the design and checks for latches, loops and undriven nets |
 | `make test` | model checks, the fold unit testbench and the top-level cocotb tests |
@@ -48,14 +48,22 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make gates` | synthesis of the `l1-q6-t16-w4` build and the gate-level tests on its netlist in Icarus, outside CI |
 | `make gates-rtl` | the same gate-level tests on the elaborated RTL |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
+| `make test-coverage` | `make test` and `make coverage` from one run on coverage builds, as in `make ci` |
 | `make builds` | the top-level regression on every build of the range set |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | planted one-line faults against their catching tests |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, the
 OpenROAD flow scripts for ASAP7, Python 3.11 with cocotb 2.1.0,
-cocotbext-axi 0.1.28, cocotbext-apb 1.1.0 and NumPy. CI runs `bash .ci/run`,
-which installs the Python packages and runs `make ci`.
+cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest-xdist and NumPy. CI runs
+`bash .ci/run`, which installs the Python packages and runs `make ci`.
+
+The tests run in parallel, one simulation per core, and the mutant rows one
+per core, each capped by memory. Set `TEST_JOBS`, `MUTANT_JOBS` or
+`BUILD_JOBS` on the make command line to use fewer cores. `make ci` runs the
+suite once on coverage builds, which carry the same assertions as the test
+builds, and takes both the test verdict and the coverage report from that
+run.
 
 ## Measured results
 
@@ -99,6 +107,31 @@ come from `make targets` (32 codewords of 2304 bits per point).
 | 8-PSK set partitioning, rate 1/2 | 6.0 dB | 1.32e-1 / 1.25e-2 | 1.31e-1 / 5.81e-3 | 0 / 6.93e-2 | pass |
 | 8-PSK set partitioning, rate 1/2 | 6.5 dB | 7.51e-2 / 0 | 7.34e-2 / 0 | 0 / 0 | pass |
 | 8-PSK set partitioning, rate 1/2 | 7.0 dB | 2.77e-3 / 0 | 2.90e-3 / 0 | 0 / 0 | pass |
+
+### CI time
+
+The requirements aim at half an hour for `make ci`. The times below come
+from one `bash .ci/run` on a clean clone on an 8-core, 23 GB machine, while
+other builds held its load average between about 20 and 45. In that run
+the proofs ran beside the tests and two of their tasks reached their
+300-second limit, so `make ci` now runs them alone, and their time is that
+of `make formal` run alone afterwards.
+
+| Stage | Time | Command |
+| --- | --- | --- |
+| lint, six builds side by side | 68 s | `bash .ci/run` |
+| elab | 59 s | `bash .ci/run` |
+| test and coverage, 151 tests on 8 workers | 981 s | `bash .ci/run` |
+| mutants, 30 rows (all killed) 5 at a time | 942 s | `bash .ci/run` |
+| formal, alone, every task proved | 402 s | `make formal` |
+| whole run, proofs beside the tests | 34.2 minutes | `bash .ci/run` |
+
+With the proofs alone the stages add up to about 41 minutes on that
+machine, which is over the half hour. A run on an idle machine has not
+been measured. The run and the proofs used 104 minutes of CPU time, so a
+2-core machine needs about 55 minutes, well inside the 120-minute limit of
+CI. That figure is an estimate from the CPU time and was not measured on 2
+cores.
 
 ## Known issues
 
