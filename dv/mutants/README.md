@@ -28,7 +28,7 @@ scripts/mutants.py draw post --files rtl/iol_post.sv rtl/iol_llr_fifo.sv rtl/iol
 scripts/mutants.py draw regs --files rtl/iol_regs.sv rtl/iol_table.sv --count 4 --control 3 --test ...
 ```
 
-The point unit has no control lines, so the other units carry its share of the 15 control rows. Row M015 did not elaborate (slang rejects its out-of-range lane index) and was pruned, and M031 was drawn in its place by `scripts/mutants.py draw point --count 1 --control 0 --test ...`. The catching test of each row was then chosen by hand as the fastest test that exercises the line. Because every row compiles its own simulator, rows were later moved to the smallest build whose test still kills them: `l1-q6-t16-w4` where one lane and a 16-point table suffice, and `l3-q10-t64-w5` where the fault needs several lanes or a 64-point table. Each new test was run against its row and killed it before the table was changed. Six rows stay on the default build. M009 and M011 need tables of 128 or more points and M029 a MATCH swap, which no test of a smaller build offers, and M005, M010 and M024 survived `every_mode` on both smaller builds, M005 also `prior_frame_shapes` and M010 also `table_rates` there. Lines inside `ifndef SYNTHESIS` blocks, comments, declarations, parameter overrides of instances, elaboration checks and the generated level table are never drawn.
+The point unit has no control lines, so the other units carry its share of the 15 control rows. Row M015 did not elaborate (slang rejects its out-of-range lane index) and was pruned, and M031 was drawn in its place by `scripts/mutants.py draw point --count 1 --control 0 --test ...`. The point unit's z and w selects later moved into their own module, `rtl/iol_point_unit.sv`, so the lines of M016 and M017 were gone and both rows were pruned, and M032 and M033 were drawn in their place by `scripts/mutants.py draw point --files rtl/iol_point_unit.sv --count 2 --control 0 --test ...`. The catching test of each row was then chosen by hand as the fastest test that exercises the line. Because every row compiles its own simulator, rows were later moved to the smallest build whose test still kills them: `l1-q6-t16-w4` where one lane and a 16-point table suffice, and `l3-q10-t64-w5` where the fault needs several lanes or a 64-point table. Each new test was run against its row and killed it before the table was changed. Six rows stay on the default build. M009 and M011 need tables of 128 or more points and M029 a MATCH swap, which no test of a smaller build offers, and M005, M010 and M024 survived `every_mode` on both smaller builds, M005 also `prior_frame_shapes` and M010 also `table_rates` there. Lines inside `ifndef SYNTHESIS` blocks, comments, declarations, parameter overrides of instances, elaboration checks and the generated level table are never drawn.
 
 ## Running
 
