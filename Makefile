@@ -59,7 +59,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) 
 # Mutants of the given units, or of every unit in the table
 UNITS ?=
 
-.PHONY: help setup ci lint elab test coverage synth mutants mutants-ci format-check clean targets builds error-study
+.PHONY: help setup ci lint elab test coverage synth pnr mutants mutants-ci format-check clean targets builds error-study
 
 help:
 	@echo "Targets:"
@@ -73,6 +73,7 @@ help:
 	@echo "  builds        top-level regression on every build of the range set"
 	@echo "  error-study   accuracy and GMI study on the bit-exact model"
 	@echo "  synth         ASAP7 synthesis and slow-corner timing at 533 MHz"
+	@echo "  pnr           OpenROAD layout of the blocks in PNR_BLOCKS at both corners"
 	@echo "  mutants       mutant rows of UNITS (all units if empty)"
 	@echo "  format-check  verible-verilog-format --verify on rtl/"
 	@echo "  clean         remove $(BUILD)/"
@@ -147,6 +148,35 @@ synth:
 	  grep -q "^== $$section" $(SYN_WORK)/report.txt || { echo "synth: FAIL, report lacks '$$section'" >&2; exit 1; }; \
 	done
 	@echo "synth: report in $(BUILD)/syn/$(SYN_TOP)/report.txt"
+
+# Layout blocks, each a unit at its default configuration unless it names
+# its own top and parameters. iol_regs is laid out with 16-entry banks,
+# because the two 256-entry banks of the default are flip-flop arrays.
+PNR_BLOCKS ?= iol_sched iol_maxstar iol_ingress iol_regs-t16 iol_post
+iol_regs-t16.top := iol_regs
+iol_regs-t16.params := Cfg iol_pkg::iol_cfg_t'{4,12,16,8,8}
+PNR_CORES ?= 4
+
+# Lay out every block in turn and report each one
+pnr:
+	@status=0; for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-$$block || { status=1; echo "pnr: FAIL, $$block" >&2; }; \
+	done; \
+	$(PYTHON) syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_BLOCKS)) | tee $(BUILD)/pnr/report.txt || status=1; \
+	exit $$status
+
+# Lay out one block and check its reports
+pnr-%:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "pnr: FLOW_HOME is not set" >&2; exit 1; fi
+	@mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr: OpenROAD flow layout of $* (top $(or $($*.top),$*)), log in $(BUILD)/pnr/$*/flow.log"
+	@start=$$SECONDS; \
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* DESIGN_NAME=$(or $($*.top),$*) DESIGN_NICKNAME=$* \
+	  VERILOG_TOP_PARAMS="$($*.params)" NUM_CORES=$(PNR_CORES) finish \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { echo "pnr: FAIL, the flow stopped, see $(BUILD)/pnr/$*/flow.log" >&2; exit 1; }; \
+	echo "pnr: flow of $* took $$((SECONDS - start)) s"
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$* | tee $(BUILD)/pnr/$*/report.txt
 
 # Run mutant rows against their catching tests
 mutants:

@@ -31,3 +31,10 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Repair hold 10 ps beyond zero. Hold is repaired on estimated parasitics
+# before detailed routing, and the final timing uses extracted ones.
+export HOLD_SLACK_MARGIN = 10
+
+# Write the slack of each corner and the routed net count
+export POST_FINAL_REPORT_TCL = $(IOL_ROOT)/syn/pnr_corners.tcl
