@@ -32,10 +32,11 @@ ELAPSED_LINE = re.compile(
 )
 VIOLATIONS_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (?P<count>\d+)\.?$")
 AREA_LINE = re.compile(r"Design area (?P<area>[\d.]+) um\^2 (?P<utilization>[\d.]+)% utilization\.$")
+SYNTH_CELLS_LINE = re.compile(r"\s*(?P<count>\d+)\s+[\d.]+\s+cells$")
 USAGE_LINE = re.compile(r"\s+(?P<kind>[A-Za-z][A-Za-z -]*?)\s+(?P<count>\d+)\s+(?P<area>[\d.]+)$")
 
 # Physical-only cells left out of the cell count
-PHYSICAL_KINDS = ("Fill cell", "Tap cell", "Tie cell")
+PHYSICAL_KINDS = ("Fill cell", "Tap cell")
 
 
 class ReportError(Exception):
@@ -109,20 +110,26 @@ def parse_final(logs):
             in_usage = True
             continue
         if in_usage:
-            if not line.strip():
-                if usage:
-                    in_usage = False
-                continue
             match = USAGE_LINE.match(line)
             if not match:
                 raise ReportError(f"unparsed line in the cell usage of {path}: {line!r}")
             usage[match["kind"]] = int(match["count"])
+            in_usage = match["kind"] != "Total"
     if area is None:
         raise ReportError(f"{path} has no design area")
     if "Total" not in usage:
         raise ReportError(f"{path} has no cell usage total")
     cells = usage["Total"] - sum(usage.get(kind, 0) for kind in PHYSICAL_KINDS)
     return cells, area
+
+
+def parse_synthesis(reports):
+    path = reports / "synth_stat.txt"
+    for line in read_lines(path):
+        match = SYNTH_CELLS_LINE.match(line)
+        if match:
+            return int(match["count"])
+    raise ReportError(f"{path} has no cell count")
 
 
 def parse_runtime(logs):
@@ -156,6 +163,7 @@ def read_block(block_dir):
     logs = block_dir / "logs" / "asap7" / name / "base"
     slack, nets = parse_corners(reports)
     violations = parse_route(logs, reports)
+    synthesized = parse_synthesis(reports)
     cells, area = parse_final(logs)
     seconds, memory = parse_runtime(logs)
     failures = []
@@ -171,6 +179,7 @@ def read_block(block_dir):
         "slack": slack,
         "nets": nets,
         "violations": violations,
+        "synthesized": synthesized,
         "cells": cells,
         "area": area,
         "seconds": seconds,
@@ -186,13 +195,14 @@ def slack_text(slack, corner, check):
 
 
 def print_table(rows):
-    header = ["Block", "Cells", "Area (um^2)", "Routed nets", "DRC"]
+    header = ["Block", "Synthesized cells", "Placed cells", "Area (um^2)", "Routed nets", "DRC"]
     header += [f"{corner} {check} WNS / TNS (ps)" for corner in CORNERS for check in CHECKS]
     header += ["Time (min)", "Peak memory (MB)", "Result"]
     table = [header]
     for row in rows:
         cells = [
             row["name"],
+            str(row["synthesized"]),
             str(row["cells"]),
             f"{row['area']:.1f}",
             f"{row['nets'][1]} of {row['nets'][0]}",
