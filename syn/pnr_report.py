@@ -32,7 +32,7 @@ ELAPSED_LINE = re.compile(
 )
 VIOLATIONS_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (?P<count>\d+)\.?$")
 AREA_LINE = re.compile(r"Design area (?P<area>[\d.]+) um\^2 (?P<utilization>[\d.]+)% utilization\.$")
-SYNTH_CELLS_LINE = re.compile(r"\s*(?P<count>\d+)\s+[\d.]+\s+cells$")
+SYNTH_CELLS_LINE = re.compile(r"\s*(?P<count>\d+)\s+\S+\s+cells$")
 USAGE_LINE = re.compile(r"\s+(?P<kind>[A-Za-z][A-Za-z -]*?)\s+(?P<count>\d+)\s+(?P<area>[\d.]+)$")
 
 # Physical-only cells left out of the cell count
