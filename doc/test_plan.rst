@@ -395,3 +395,112 @@ The saturation of the 32-bit counters is reached by
 ``tests/top_counters.py::counters_saturate``, which preloads the counters
 through VPI just below 0xFFFFFFFF, because 2^32 events cannot be
 simulated.
+
+Layout
+------
+
+``make pnr`` lays out blocks of the design with the OpenROAD flow scripts
+for ASAP7, which ``FLOW_HOME`` must name. Every block runs the stock flow
+from synthesis to a routed and filled layout, with ``syn/config.mk`` and
+``syn/constraint.sdc``, the same files that ``make synth`` uses. A block
+sets only its top module and, where it needs one, a reduced build. The
+clock period is 1876 ps (533 MHz). Timing is analysed with extracted
+parasitics at the WC corner (slow, 0.63 V, 100 C) and the BC corner (fast,
+0.77 V, 25 C).
+
+You can lay out one block with ``make pnr-<block>`` (for example
+``make pnr-iol_sched``) or choose the blocks with ``PNR_BLOCKS``. Each
+layout runs OpenROAD on ``PNR_CORES`` threads (4). The work folder of a
+block is ``build/pnr/<block>``, and its table is written to ``report.txt``
+there.
+
+A block passes when every signal net is routed, the detailed router leaves
+no DRC violation, and the worst setup and hold slack are not negative at
+either corner. ``syn/pnr_report.py`` reads these figures from the flow's
+logs and reports and prints one table. It fails when a report, a step log
+or a section is missing, when a step did not finish, when a line it reads
+cannot be parsed, and when a block misses one of the conditions above.
+
+Every port has its own minimum and maximum delay, referred to a virtual
+clock that stands for the clock tree in front of the flops at the far end.
+The values and their reasons are in the SDC. The only timing exception is
+the top's asynchronous ``rst_ni``. Hold is repaired by the flow, with a
+10 ps margin because the repair runs before detailed routing. A setup miss
+must be fixed in the RTL, never by relaxing the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Block
+     - Top
+     - Build
+   * - ``iol_sched``
+     - ``iol_sched``
+     - default
+   * - ``iol_maxstar``
+     - ``iol_maxstar``
+     - default, one max* cell of the fold
+   * - ``iol_ingress``
+     - ``iol_ingress``
+     - default
+   * - ``iol_regs-t16``
+     - ``iol_regs``
+     - default with ``TableDepth`` 16, because the default's two banks of
+       256 entries are flip-flop arrays
+   * - ``iol_post``
+     - ``iol_post``
+     - default
+
+The results below were measured with ``make pnr-<block>`` on a shared
+machine, so run times are only a guide. Cells are counted after synthesis
+and after layout, where hold, port and repair buffers, tie cells and clock
+buffers are added and fill and tap cells are left out. Slack is given as
+WNS / TNS in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Synthesized cells
+     - Placed cells
+     - Area (um^2)
+     - Routed nets
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Time (min)
+     - Peak memory (MB)
+   * - ``iol_sched``
+     - 2,371
+     - 4,343
+     - 486.0
+     - 4,810 of 4,810
+     - 0
+     - 803.4 / 0.0
+     - 15.3 / 0.0
+     - 1024.5 / 0.0
+     - 37.0 / 0.0
+     - 41.5
+     - 2,108
+   * - ``iol_maxstar``
+     - 1,334
+     - 1,405
+     - 162.0
+     - 1,458 of 1,458
+     - 0
+     - 836.5 / 0.0
+     - 29.2 / 0.0
+     - 1168.6 / 0.0
+     - 21.1 / 0.0
+     - 5.3
+     - 1,704
+
+Both blocks pass. Of the 4,343 placed cells of ``iol_sched``, 1,510 are
+buffers that the flow's timing repair added (port buffers, hold buffers and
+design repair). ``iol_ingress`` synthesizes to 26,059 cells.
+``iol_ingress``, ``iol_regs-t16`` and ``iol_post`` have not yet been laid
+out, and no layout of ``iol_axis``, ``iol_point``, ``iol_fold`` or the top
+has been run.

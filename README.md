@@ -45,6 +45,7 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make targets` | the full accuracy and GMI measurement on the RTL |
 | `make error-study` | the accuracy and GMI study on the bit-exact model |
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz |
+| `make pnr` | OpenROAD layout of the blocks in `PNR_BLOCKS` at the WC and BC corners, outside `make ci` |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
 | `make builds` | the top-level regression on every build of the range set |
 | `make formal` | SymbiYosys proofs at small sizes |
