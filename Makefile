@@ -150,12 +150,17 @@ synth:
 	@echo "synth: report in $(BUILD)/syn/$(SYN_TOP)/report.txt"
 
 # Layout blocks, each a unit at its default configuration unless it names
-# its own top and parameters. iol_regs is laid out with 16-entry banks,
-# because the two 256-entry banks of the default are flip-flop arrays.
-PNR_BLOCKS ?= iol_sched iol_maxstar iol_ingress iol_regs-t16 iol_post
-iol_regs-t16.top := iol_regs
-iol_regs-t16.params := Cfg iol_pkg::iol_cfg_t'{4,12,16,8,8}
+# its own top, parameters and extra files. iol_regs is laid out with
+# 16-entry banks, because the two 256-entry banks of the default are
+# flip-flop arrays. iol_post is left out, because its default build
+# synthesizes to about 105,000 cells, more than one layout can hold in
+# this machine's memory.
+PNR_BLOCKS ?= iol_sched iol_maxstar iol_ingress iol_regs-t16
+iol_regs-t16.top := iol_regs_build
+iol_regs-t16.params := TableDepth 16
+iol_regs-t16.files := syn/iol_regs_build.sv
 PNR_CORES ?= 4
+PNR_RTL := $(addprefix $(CURDIR)/,$(shell grep -v '^\s*\(\#\|//\|$$\)' $(RTL_LIST)))
 
 # Lay out every block in turn and report each one
 pnr:
@@ -173,7 +178,8 @@ pnr-%:
 	@start=$$SECONDS; \
 	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* DESIGN_NAME=$(or $($*.top),$*) DESIGN_NICKNAME=$* \
-	  VERILOG_TOP_PARAMS="$($*.params)" NUM_CORES=$(PNR_CORES) finish \
+	  VERILOG_TOP_PARAMS="$($*.params)" NUM_CORES=$(PNR_CORES) \
+	  $(if $($*.files),VERILOG_FILES="$(PNR_RTL) $(addprefix $(CURDIR)/,$($*.files))") finish \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { echo "pnr: FAIL, the flow stopped, see $(BUILD)/pnr/$*/flow.log" >&2; exit 1; }; \
 	echo "pnr: flow of $* took $$((SECONDS - start)) s"
 	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$* | tee $(BUILD)/pnr/$*/report.txt
