@@ -153,8 +153,8 @@ synth:
 # its own top, parameters and extra files. iol_regs is laid out with
 # 16-entry banks, because the two 256-entry banks of the default are
 # flip-flop arrays. iol_post is left out, because its default build
-# synthesizes to about 105,000 cells, more than one layout can hold in
-# this machine's memory.
+# synthesizes to about 105,000 cells and a layout of 60,000 cells on ASAP7
+# already needs about 18 GB.
 PNR_BLOCKS ?= iol_sched iol_maxstar iol_ingress iol_regs-t16
 iol_regs-t16.top := iol_regs_build
 iol_regs-t16.params := TableDepth 16
