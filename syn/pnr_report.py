@@ -22,7 +22,7 @@ STEPS = (
 )
 
 SLACK_LINE = re.compile(
-    r"slack (?P<corner>\w+) (?P<check>setup|hold) wns (?P<wns>-?[\d.]+|INF) "
+    r"slack (?P<corner>\w+) (?P<check>setup|hold) wns (?P<wns>-?[\d.]+) "
     r"tns (?P<tns>-?[\d.]+)$"
 )
 NETS_LINE = re.compile(r"nets signal (?P<signal>\d+) routed (?P<routed>\d+)$")
@@ -58,8 +58,7 @@ def parse_corners(reports):
             continue
         match = SLACK_LINE.match(line)
         if match:
-            wns = float("inf") if match["wns"] == "INF" else float(match["wns"])
-            slack[(match["corner"], match["check"])] = (wns, float(match["tns"]))
+            slack[(match["corner"], match["check"])] = (float(match["wns"]), float(match["tns"]))
             continue
         match = NETS_LINE.match(line)
         if match:
@@ -190,8 +189,7 @@ def read_block(block_dir):
 
 def slack_text(slack, corner, check):
     wns, tns = slack[(corner, check)]
-    wns_text = "inf" if wns == float("inf") else f"{wns:.1f}"
-    return f"{wns_text} / {tns:.1f}"
+    return f"{wns:.1f} / {tns:.1f}"
 
 
 def print_table(rows):
