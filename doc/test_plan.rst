@@ -445,12 +445,9 @@ must be fixed in the RTL, never by relaxing the clock.
      - ``iol_ingress``
      - default
    * - ``iol_regs-t16``
-     - ``iol_regs``
+     - ``iol_regs_build`` (``syn/iol_regs_build.sv``) around ``iol_regs``
      - default with ``TableDepth`` 16, because the default's two banks of
        256 entries are flip-flop arrays
-   * - ``iol_post``
-     - ``iol_post``
-     - default
 
 The results below were measured with ``make pnr-<block>`` on a shared
 machine, so run times are only a guide. Cells are counted after synthesis
@@ -500,7 +497,11 @@ WNS / TNS in ps.
 
 Both blocks pass. Of the 4,343 placed cells of ``iol_sched``, 1,510 are
 buffers that the flow's timing repair added (port buffers, hold buffers and
-design repair). ``iol_ingress`` synthesizes to 26,059 cells.
-``iol_ingress``, ``iol_regs-t16`` and ``iol_post`` have not yet been laid
-out, and no layout of ``iol_axis``, ``iol_point``, ``iol_fold`` or the top
-has been run.
+design repair).
+
+``iol_ingress`` (26,059 cells after synthesis) and ``iol_regs-t16``
+(36,557) have not yet been laid out. ``iol_post`` is not in the list,
+because its default build synthesizes to 104,837 cells, and a layout of
+60,000 cells on ASAP7 already needs about 18 GB. It must be laid out at a
+reduced build or split. No layout of ``iol_axis``, ``iol_point``,
+``iol_fold`` or the top has been run.
