@@ -502,8 +502,7 @@ design repair).
 The synthesis step of ``make pnr-<block>`` counts 26,059 cells for
 ``iol_ingress``, 36,557 for ``iol_regs-t16`` and 104,837 for ``iol_post``.
 ``iol_ingress`` and ``iol_regs-t16`` have not yet been laid out.
-``iol_post`` is not in the list, because at that size a single layout does
-not fit the machine's memory (a layout of
-60,000 cells on ASAP7 already needs about 18 GB). It must be laid out at a
-reduced build or split. No layout of ``iol_axis``, ``iol_point``,
-``iol_fold`` or the top has been run.
+``iol_post`` is not in the list, because a layout of that size does not fit
+a 24 GB machine (60,000 cells on ASAP7 already need about 18 GB). It must
+be laid out at a reduced build or split. No layout of ``iol_axis``,
+``iol_point``, ``iol_fold`` or the top has been run.
