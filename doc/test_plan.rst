@@ -501,7 +501,11 @@ design repair).
 
 The synthesis step of ``make pnr-<block>`` counts 26,059 cells for
 ``iol_ingress``, 36,557 for ``iol_regs-t16`` and 104,837 for ``iol_post``.
-``iol_ingress`` and ``iol_regs-t16`` have not yet been laid out.
+``iol_regs-t16`` has not yet been laid out. A layout of ``iol_ingress``
+passed global routing with positive setup slack after about 26 minutes,
+and was stopped after 28 minutes of detailed routing at 7.4 GB, with 7,897
+router violations after the first pass and 993 after the second, so it has
+no result yet.
 ``iol_post`` is not in the list, because a layout of that size does not fit
 a 24 GB machine (60,000 cells on ASAP7 already need about 18 GB). It must
 be laid out at a reduced build or split. No layout of ``iol_axis``,
