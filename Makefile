@@ -78,7 +78,7 @@ STUDY_CHANNELS ?=
 # pytest -k expression that picks a subset of the targets, such as fading
 TARGETS_FILTER ?=
 
-.PHONY: help setup ci lint elab test coverage test-coverage synth mutants mutants-ci format-check clean targets \
+.PHONY: help setup ci lint elab test coverage test-coverage synth pnr mutants mutants-ci format-check clean targets \
   builds error-study
 
 help:
@@ -95,6 +95,7 @@ help:
 	@echo "  error-study   accuracy and GMI study on the bit-exact model (STUDY_CHANNELS=awgn fading)"
 	@echo "  synth         ASAP7 synthesis and slow-corner timing at 533 MHz"
 	@echo "                SYN_TOP=<module> synthesizes one unit alone"
+	@echo "  pnr           OpenROAD layout of the blocks in PNR_BLOCKS at both corners"
 	@echo "  gates         synthesis of build $(GATES_BUILD) and its gate-level tests in Icarus"
 	@echo "  gates-rtl     the gate-level tests on the elaborated RTL"
 	@echo "  formal        SymbiYosys proofs"
@@ -264,6 +265,41 @@ gates-rtl:
 	  IOL_OUT=$(GATES_WORK)/rtl/$(GATES_TOP).v yosys -q -l $(GATES_WORK)/rtl/yosys.log -c syn/gates_rtl.tcl
 	@echo "gates: cocotb on the elaborated RTL in Icarus"
 	$(PYTHON) -m pytest -v -s -o cache_dir=$(BUILD)/pytest_cache dv/gates/gates.py::test_rtl
+
+# Layout blocks, each a unit at its default configuration unless it names
+# its own top, parameters and extra files. iol_regs is laid out with
+# 16-entry banks, because the two 256-entry banks of the default are
+# flip-flop arrays. iol_post is left out, because its default build
+# synthesizes to about 105,000 cells and a layout of 60,000 cells on ASAP7
+# already needs about 18 GB.
+PNR_BLOCKS ?= iol_sched iol_maxstar iol_ingress iol_regs-t16
+iol_regs-t16.top := iol_regs_build
+iol_regs-t16.params := TableDepth 16
+iol_regs-t16.files := syn/iol_regs_build.sv
+PNR_CORES ?= 4
+PNR_RTL := $(addprefix $(CURDIR)/,$(shell grep -v '^\s*\(\#\|//\|$$\)' $(RTL_LIST)))
+
+# Lay out every block in turn and report each one
+pnr:
+	@status=0; for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-$$block || { status=1; echo "pnr: FAIL, $$block" >&2; }; \
+	done; \
+	$(PYTHON) syn/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_BLOCKS)) | tee $(BUILD)/pnr/report.txt || status=1; \
+	exit $$status
+
+# Lay out one block and check its reports
+pnr-%:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "pnr: FLOW_HOME is not set" >&2; exit 1; fi
+	@mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr: OpenROAD flow layout of $* (top $(or $($*.top),$*)), log in $(BUILD)/pnr/$*/flow.log"
+	@start=$$SECONDS; \
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* DESIGN_NAME=$(or $($*.top),$*) DESIGN_NICKNAME=$* \
+	  VERILOG_TOP_PARAMS="$($*.params)" NUM_CORES=$(PNR_CORES) \
+	  $(if $($*.files),VERILOG_FILES="$(PNR_RTL) $(addprefix $(CURDIR)/,$($*.files))") finish \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { echo "pnr: FAIL, the flow stopped, see $(BUILD)/pnr/$*/flow.log" >&2; exit 1; }; \
+	echo "pnr: flow of $* took $$((SECONDS - start)) s"
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$* | tee $(BUILD)/pnr/$*/report.txt
 
 # Run mutant rows against their catching tests
 mutants:

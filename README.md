@@ -47,6 +47,7 @@ study), `architecture.rst` (units, pipeline, latency, credits) and
 | `make synth` | ASAP7 synthesis and slow-corner timing at 533 MHz, with area by unit and the worst paths (`SYN_TOP=iol_fold` times one unit alone) |
 | `make gates` | synthesis of the `l1-q6-t16-w4` build and the gate-level tests on its netlist in Icarus, outside CI |
 | `make gates-rtl` | the same gate-level tests on the elaborated RTL |
+| `make pnr` | OpenROAD layout of the blocks in `PNR_BLOCKS` at the WC and BC corners, outside `make ci` |
 | `make coverage` | line, branch and cover-point coverage of the RTL |
 | `make test-coverage` | `make test` and `make coverage` from one run on coverage builds, as in `make ci` |
 | `make builds` | the top-level regression on every build of the range set |
