@@ -143,7 +143,18 @@ cores.
   the 533 MHz slow-corner timing of the complete block is not measured and
   no path has been pipelined on the strength of it. A complete flat run
   needs about 2.5 hours and 13 GB on a quiet machine.
-- `make pnr` (layout at both corners) is not built yet.
+- `make pnr` has laid out only iol_sched and iol_maxstar at their default
+  builds, and both pass at WC and BC. The iol_ingress layout (26,059
+  synthesized cells) was stopped in detailed routing with 993 violations
+  left after the second pass. iol_regs at `TableDepth` 16 (36,557 cells) is
+  not laid out. iol_post (104,837 cells at the default build) must be
+  reduced or split before it can be laid out. iol_axis, iol_point, iol_fold
+  and the top are not laid out.
+- Unit layouts time their ports against a virtual clock with one fixed
+  75 ps latency, the fast-corner insertion delay of a small unit, used at
+  both corners. The WC input hold checks are therefore pessimistic, so the
+  flow adds hold buffers (465 in iol_sched). The real timing between units
+  is only approximated until the top is laid out.
 - The bound on every symbol's output (1406 cycles at the default build) is
   proved only with `m_axis_llr_tready` held high, continuous input and
   posterior frames. No bound is proved for iterative frames or under output
