@@ -34,27 +34,27 @@ order: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-held_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-held_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-held_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-held_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-bind_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-bind_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-bind_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-bind_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-order_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-order_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-order_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-order_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-frame_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-frame_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-frame_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-frame_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-progress_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-progress_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-progress_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-progress_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
-cover_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_ingress_formal.sv
+held_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+held_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+held_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+held_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+bind_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+bind_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+bind_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+bind_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+order_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+order_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+order_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+order_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+frame_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+frame_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+frame_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+frame_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+progress_l1: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=1 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+progress_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+progress_l3: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=3 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+progress_l4: read_slang -D SYNTHESIS --top iol_ingress_formal -G Progress=1 -G Priors=0 -G Lanes=4 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
+cover_l2: read_slang -D SYNTHESIS --top iol_ingress_formal -G Lanes=2 iol_pkg.sv iol_formal_pkg.sv iol_skid.sv iol_prior_gearbox.sv iol_ingress.sv iol_formal_reset.sv iol_ingress_formal.sv
 prep -top iol_ingress_formal
 ~cover: cutpoint -noscopeinfo w:u_ingress.prior_ready w:u_ingress.prior w:s_prior_tready
 held: select -set drop t:$check r:FLAVOR=assert %i n:group_held n:group_size %u %d
@@ -75,4 +75,5 @@ iol_formal_pkg.sv
 ../../rtl/iol_skid.sv
 ../../rtl/iol_prior_gearbox.sv
 ../../rtl/iol_ingress.sv
+iol_formal_reset.sv
 iol_ingress_formal.sv

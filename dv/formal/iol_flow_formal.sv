@@ -64,15 +64,10 @@ module iol_flow_formal
   );
 
   // Reset once at the start
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  iol_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // Constrain groups as the ingress and the registers guarantee
   iol_group_assume #(
@@ -95,29 +90,29 @@ module iol_flow_formal
   logic [CreditSumWidth-1:0] recent_credits;
 
   assign take = group_valid_i && group_ready;
-  assign take_credits = group_i.last ? 2'd2 : 2'd1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credits_out_q <= '0;
-      recent_credits_q <= '0;
-    end else begin
-      credits_out_q <= credits_out_q + (take ? CreditSumWidth'(take_credits) : '0) -
-          CreditSumWidth'(credit_return_i);
-      recent_credits_q <= {recent_credits_q[ResultLatencyMax-2:0], take ? take_credits : 2'd0};
-    end
-  end
+  iol_credit_model u_credit_model (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .take_i         (take),
+      .last_i         (group_i.last),
+      .credit_return_i(credit_return_i),
+      .take_credits_o (take_credits),
+      .credits_out_o  (credits_out_q)
+  );
 
-  always_comb begin
-    recent_credits = '0;
-    for (int unsigned age = 0; age < ResultLatencyMax; age++) begin
-      recent_credits += CreditSumWidth'(recent_credits_q[age]);
-    end
-  end
+  iol_credit_window #(
+      .Depth(ResultLatencyMax)
+  ) u_credit_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .credits_i   (take ? take_credits : 2'd0),
+      .credits_o   (recent_credits_q),
+      .credit_sum_o(recent_credits)
+  );
 
   always_comb begin
     if (rst_ni) begin
-      assume (CreditSumWidth'(credit_return_i) <= credits_out_q);
       assume (credits_out_q <= recent_credits);
     end
   end

@@ -110,15 +110,10 @@ module iol_ingress_formal
   );
 
   // Reset once at the start
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  iol_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // Count symbols, beats and frames on the input side
   logic sym_handshake;

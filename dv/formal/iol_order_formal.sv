@@ -32,7 +32,6 @@ module iol_order_formal
   localparam bit MultiPass = log2_u(Cfg.TableDepth) > PointsLog2;
   localparam int unsigned FoldLatency = fold_latency(Cfg);
   localparam int unsigned FoldTags = MultiPass ? FoldLatency + MultiPassExtra : FoldLatency;
-  localparam int unsigned CreditSumWidth = CreditWidth + 1;
   localparam pass_table_t PassesLog2 = pass_table(Cfg);
   localparam symbol_table_t SymbolsPerSlot = symbol_table(Cfg);
 
@@ -90,15 +89,10 @@ module iol_order_formal
   );
 
   // Reset once at the start
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  iol_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // Constrain groups and credit returns as the neighbours guarantee
   iol_group_assume #(
@@ -111,25 +105,15 @@ module iol_order_formal
       .group_i      (group_control)
   );
 
-  logic issue;
-  logic [CreditSumWidth-1:0] credits_out_q;
-
-  assign issue = group_valid_i && group_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credits_out_q <= '0;
-    end else begin
-      credits_out_q <= credits_out_q + (issue ? (group_i.last ? 2 : 1) : '0) -
-          CreditSumWidth'(credit_return_i);
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      assume (CreditSumWidth'(credit_return_i) <= credits_out_q);
-    end
-  end
+  iol_credit_model u_credit_model (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .take_i         (group_valid_i && group_ready),
+      .last_i         (group_i.last),
+      .credit_return_i(credit_return_i),
+      .take_credits_o (),
+      .credits_out_o  ()
+  );
 
   // Count results at the fold output
   logic fold_result;

@@ -87,15 +87,10 @@ module iol_post_formal
   );
 
   // Reset once at the start
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  iol_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // Track frames and the credits that the results hold
   logic [CreditSumWidth-1:0] credits_held_q;
@@ -394,20 +389,15 @@ module iol_post_formal
   logic [PostLatency-1:0][1:0] recent_credits_q;
   logic [CreditSumWidth-1:0] recent_credits;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recent_credits_q <= '0;
-    end else begin
-      recent_credits_q <= {recent_credits_q[PostLatency-2:0], result_valid_i ? fold.tag.credits : 2'd0};
-    end
-  end
-
-  always_comb begin
-    recent_credits = '0;
-    for (int unsigned age = 0; age < PostLatency; age++) begin
-      recent_credits += CreditSumWidth'(recent_credits_q[age]);
-    end
-  end
+  iol_credit_window #(
+      .Depth(PostLatency)
+  ) u_credit_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .credits_i   (result_valid_i ? fold.tag.credits : 2'd0),
+      .credits_o   (recent_credits_q),
+      .credit_sum_o(recent_credits)
+  );
 
   always_comb begin
     if (rst_ni) begin

@@ -51,15 +51,10 @@ module iol_sched_formal
   );
 
   // Reset once at the start
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  iol_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // Constrain groups to what the ingress and the registers guarantee
   iol_group_assume #(
@@ -78,22 +73,16 @@ module iol_sched_formal
   logic [CreditSumWidth-1:0] credits_out_q;
 
   assign issue = group_valid_i && group_ready;
-  assign issue_credits = group_i.last ? 2'd2 : 2'd1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credits_out_q <= '0;
-    end else begin
-      credits_out_q <= credits_out_q + (issue ? CreditSumWidth'(issue_credits) : '0) -
-          CreditSumWidth'(credit_return_i);
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      assume (CreditSumWidth'(credit_return_i) <= credits_out_q);
-    end
-  end
+  iol_credit_model u_credit_model (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .take_i         (issue),
+      .last_i         (group_i.last),
+      .credit_return_i(credit_return_i),
+      .take_credits_o (issue_credits),
+      .credits_out_o  (credits_out_q)
+  );
 
   // Follow the slots of each group
   logic issue_q;

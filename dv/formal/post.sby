@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top iol_post_formal iol_pkg.sv iol_formal_pkg.sv iol_regarray.sv iol_llr_fifo.sv iol_post.sv iol_post_formal.sv
+read_slang -D SYNTHESIS --top iol_post_formal iol_pkg.sv iol_formal_pkg.sv iol_regarray.sv iol_llr_fifo.sv iol_post.sv iol_formal_reset.sv iol_credit_window.sv iol_post_formal.sv
 prep -top iol_post_formal
 opt -full
 lemma: select -set drop t:$check r:FLAVOR=assert %i n:post_queue_short %d
@@ -31,4 +31,6 @@ iol_formal_pkg.sv
 ../../rtl/iol_regarray.sv
 ../../rtl/iol_llr_fifo.sv
 ../../rtl/iol_post.sv
+iol_formal_reset.sv
+iol_credit_window.sv
 iol_post_formal.sv
