@@ -23,13 +23,7 @@ module iol_flow_formal
     input logic watch_i
 );
 
-  localparam iol_cfg_t Cfg = '{
-      Lanes: Lanes,
-      MaxQamLog2: MaxQamLog2,
-      TableDepth: TableDepth,
-      LlrWidth: LlrWidth,
-      Profiles: NumProfiles
-  };
+  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
 
   localparam int unsigned ResultLatencyMax = flow_result_latency(Cfg);
   localparam int unsigned GroupWaitMax = flow_wait_max(Cfg);
@@ -39,26 +33,16 @@ module iol_flow_formal
   localparam int unsigned FillWidth = $clog2(FillGroupsMax + 2);
 
   logic group_ready;
-  iol_group_t group_control;
   iol_slot_t slot;
 
-  // Cut the datapath, which no property reads
-  always_comb begin
-    group_control = group_i;
-    group_control.sym = '0;
-    group_control.prior = '0;
-  end
-
-  iol_sched #(
-      .Cfg    (Cfg),
-      .group_t(iol_group_t),
-      .slot_t (iol_slot_t)
-  ) u_sched (
+  iol_sched_dut #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .group_valid_i  (group_valid_i),
       .group_ready_o  (group_ready),
-      .group_i        (group_control),
+      .group_i        (group_i),
       .slot_o         (slot),
       .credit_return_i(credit_return_i)
   );
@@ -67,17 +51,6 @@ module iol_flow_formal
   iol_formal_reset u_reset (
       .clk_i (clk_i),
       .rst_ni(rst_ni)
-  );
-
-  // Constrain groups as the ingress and the registers guarantee
-  iol_group_assume #(
-      .Cfg(Cfg)
-  ) u_group_assume (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .group_valid_i(group_valid_i),
-      .group_ready_i(group_ready),
-      .group_i      (group_control)
   );
 
   // Return every credit of a group within ResultLatencyMax cycles of its
@@ -146,7 +119,8 @@ module iol_flow_formal
       flow_group_taken_in_time : assert (32'(group_wait_q) < GroupWaitMax);
       flow_wait_window_clear : assert (window_clear);
       flow_credit_balance :
-      assert (CreditSumWidth'(u_sched.credit_q) + credits_out_q == CreditSumWidth'(OutFifoDepth));
+      assert (CreditSumWidth'(u_dut.u_sched.credit_q) + credits_out_q ==
+          CreditSumWidth'(OutFifoDepth));
     end
   end
 
@@ -198,7 +172,7 @@ module iol_flow_formal
   // Reach a credit wait and the longest fill
   always_comb begin
     if (rst_ni) begin
-      cover (group_valid_i && !group_ready && u_sched.credit_q < CreditWidth'(2));
+      cover (group_valid_i && !group_ready && u_dut.u_sched.credit_q < CreditWidth'(2));
       cover (watching_q && take && take_completes && 32'(fill_takes_q) == FillGroupsMax - 1);
     end
   end

@@ -20,13 +20,7 @@ module iol_order_formal
     input logic [1:0] credit_return_i
 );
 
-  localparam iol_cfg_t Cfg = '{
-      Lanes: Lanes,
-      MaxQamLog2: MaxQamLog2,
-      TableDepth: TableDepth,
-      LlrWidth: LlrWidth,
-      Profiles: NumProfiles
-  };
+  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
 
   localparam int unsigned PointsLog2 = log2_u(point_count(Cfg));
   localparam bit MultiPass = log2_u(Cfg.TableDepth) > PointsLog2;
@@ -38,28 +32,18 @@ module iol_order_formal
   typedef iol_tag_t tag_t;
 
   logic group_ready;
-  iol_group_t group_control;
   iol_slot_t slot;
   tag_t metric_tag;
   iol_fold_t fold;
 
-  // Cut the datapath, which no property reads
-  always_comb begin
-    group_control = group_i;
-    group_control.sym = '0;
-    group_control.prior = '0;
-  end
-
-  iol_sched #(
-      .Cfg    (Cfg),
-      .group_t(iol_group_t),
-      .slot_t (iol_slot_t)
-  ) u_sched (
+  iol_sched_dut #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .group_valid_i  (group_valid_i),
       .group_ready_o  (group_ready),
-      .group_i        (group_control),
+      .group_i        (group_i),
       .slot_o         (slot),
       .credit_return_i(credit_return_i)
   );
@@ -94,17 +78,7 @@ module iol_order_formal
       .rst_ni(rst_ni)
   );
 
-  // Constrain groups and credit returns as the neighbours guarantee
-  iol_group_assume #(
-      .Cfg(Cfg)
-  ) u_group_assume (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .group_valid_i(group_valid_i),
-      .group_ready_i(group_ready),
-      .group_i      (group_control)
-  );
-
+  // Return no more credits than are held downstream
   iol_credit_model u_credit_model (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -172,7 +146,7 @@ module iol_order_formal
   always_comb begin
     younger = SeqWidth'(slot.tag.valid && !slot.tag.pass_final);
     for (int unsigned p = 0; p < Stages; p++) begin
-      numbered[p] = !active[p] || (stage_tag[p].seq + younger + 1'b1 == u_sched.seq_q);
+      numbered[p] = !active[p] || (stage_tag[p].seq + younger + 1'b1 == u_dut.u_sched.seq_q);
       younger += SeqWidth'(active[p]);
       not_overtaken[p] = 1'b1;
       for (int unsigned q = 0; q < p; q++) begin
@@ -181,7 +155,7 @@ module iol_order_formal
         end
       end
       gap_covers[p] = !(active[p] && multi[p] && p < MultiPassExtra) ||
-          32'(u_sched.gap_q) >= MultiPassExtra - p;
+          32'(u_dut.u_sched.gap_q) >= MultiPassExtra - p;
     end
   end
 
@@ -191,7 +165,7 @@ module iol_order_formal
       fold_result_in_order : assert (!fold_result || fold.tag.seq == results_q);
       fold_paths_apart : assert (!(u_fold.single_valid && u_fold.multi_valid));
       fold_result_final : assert (!fold.tag.valid || fold.tag.pass_final);
-      fold_symbols_counted : assert (u_sched.seq_q == results_q + younger);
+      fold_symbols_counted : assert (u_dut.u_sched.seq_q == results_q + younger);
     end
   end
 

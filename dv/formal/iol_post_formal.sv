@@ -27,13 +27,7 @@ module iol_post_formal
     input logic watch_second_i
 );
 
-  localparam iol_cfg_t Cfg = '{
-      Lanes: Lanes,
-      MaxQamLog2: MaxQamLog2,
-      TableDepth: TableDepth,
-      LlrWidth: LlrWidth,
-      Profiles: NumProfiles
-  };
+  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
 
   localparam int unsigned DataWidth = SlotLlrs * Cfg.LlrWidth;
   localparam int unsigned KeepWidth = DataWidth / 8;

@@ -21,13 +21,7 @@ module iol_sched_formal
     input logic [1:0] credit_return_i
 );
 
-  localparam iol_cfg_t Cfg = '{
-      Lanes: Lanes,
-      MaxQamLog2: MaxQamLog2,
-      TableDepth: TableDepth,
-      LlrWidth: LlrWidth,
-      Profiles: NumProfiles
-  };
+  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
 
   localparam pass_table_t PassesLog2 = pass_table(Cfg);
   localparam int unsigned CreditSumWidth = CreditWidth + 1;
@@ -36,11 +30,10 @@ module iol_sched_formal
   logic group_ready;
   iol_slot_t slot;
 
-  iol_sched #(
-      .Cfg    (Cfg),
-      .group_t(iol_group_t),
-      .slot_t (iol_slot_t)
-  ) u_sched (
+  iol_sched_dut #(
+      .Cfg(Cfg),
+      .CutDatapath(1'b0)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .group_valid_i  (group_valid_i),
@@ -54,17 +47,6 @@ module iol_sched_formal
   iol_formal_reset u_reset (
       .clk_i (clk_i),
       .rst_ni(rst_ni)
-  );
-
-  // Constrain groups to what the ingress and the registers guarantee
-  iol_group_assume #(
-      .Cfg(Cfg)
-  ) u_group_assume (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .group_valid_i(group_valid_i),
-      .group_ready_i(group_ready),
-      .group_i      (group_i)
   );
 
   // Return no more credits than are held downstream
@@ -132,7 +114,7 @@ module iol_sched_formal
     if (rst_ni) begin
       sched_one_slot_per_group : assert (issue_q == (slot.tag.valid && slot.tag.pass == '0));
       sched_seq_consecutive : assert (!issue_q || slot.tag.seq == slot_count_q);
-      sched_seq_counted : assert (u_sched.seq_q == slot_count_q + SeqWidth'(issue_q));
+      sched_seq_counted : assert (u_dut.u_sched.seq_q == slot_count_q + SeqWidth'(issue_q));
       sched_slot_fields :
       assert (!issue_q || (slot.tag.first == issued_q.first &&
           slot.tag.last == issued_q.last && slot.tag.frame == issued_q.frame &&
@@ -158,9 +140,10 @@ module iol_sched_formal
   always_comb begin
     if (rst_ni) begin
       sched_credit_balance :
-      assert (CreditSumWidth'(u_sched.credit_q) + credits_out_q == CreditSumWidth'(OutFifoDepth));
+      assert (CreditSumWidth'(u_dut.u_sched.credit_q) + credits_out_q ==
+          CreditSumWidth'(OutFifoDepth));
       sched_issue_with_credits :
-      assert (!issue || CreditSumWidth'(u_sched.credit_q) >= CreditSumWidth'(issue_credits));
+      assert (!issue || CreditSumWidth'(u_dut.u_sched.credit_q) >= CreditSumWidth'(issue_credits));
     end
   end
 
@@ -174,7 +157,7 @@ module iol_sched_formal
       credit_short_q <= 1'b0;
     end else if (group_valid_i && !group_ready) begin
       group_wait_q   <= (group_wait_q != '1) ? group_wait_q + 1'b1 : group_wait_q;
-      credit_short_q <= credit_short_q || (u_sched.credit_q < CreditWidth'(2));
+      credit_short_q <= credit_short_q || (u_dut.u_sched.credit_q < CreditWidth'(2));
     end else begin
       group_wait_q   <= '0;
       credit_short_q <= 1'b0;
@@ -192,7 +175,7 @@ module iol_sched_formal
     if (rst_ni) begin
       cover (slot.tag.valid && slot.tag.pass_log2 == '0 && 32'(since_multi_q) == MultiPassExtra);
       cover (slot.tag.valid && slot.tag.pass == 2'd3);
-      cover (group_valid_i && !group_ready && u_sched.credit_q == '0);
+      cover (group_valid_i && !group_ready && u_dut.u_sched.credit_q == '0);
       cover (32'(group_wait_q) == GroupWaitMax - 1);
     end
   end
