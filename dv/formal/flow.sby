@@ -13,7 +13,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top iol_flow_formal iol_pkg.sv iol_formal_pkg.sv iol_sched.sv iol_group_assume.sv iol_sched_dut.sv iol_formal_reset.sv iol_credit_model.sv iol_credit_window.sv iol_flow_formal.sv
+read_slang -D SYNTHESIS --top iol_flow_formal iol_pkg.sv iol_formal_pkg.sv iol_sched.sv iol_group_assume.sv iol_sched_dut.sv iol_formal_reset.sv iol_credit_window.sv iol_flow_formal.sv
 prep -top iol_flow_formal
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
@@ -24,6 +24,5 @@ iol_formal_pkg.sv
 iol_group_assume.sv
 iol_sched_dut.sv
 iol_formal_reset.sv
-iol_credit_model.sv
 iol_credit_window.sv
 iol_flow_formal.sv

@@ -4,10 +4,7 @@ module iol_flow_formal
   import iol_pkg::*;
   import iol_formal_pkg::*;
 #(
-    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
-    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
-    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
-    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth
+    parameter iol_cfg_t Cfg = IolDefaultCfg
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,8 +20,6 @@ module iol_flow_formal
     input logic watch_i
 );
 
-  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
-
   localparam int unsigned ResultLatencyMax = flow_result_latency(Cfg);
   localparam int unsigned GroupWaitMax = flow_wait_max(Cfg);
   localparam int unsigned FillGroupsMax = flow_fill_groups(Cfg);
@@ -34,6 +29,8 @@ module iol_flow_formal
 
   logic group_ready;
   iol_slot_t slot;
+  logic [1:0] take_credits;
+  logic [CreditSumWidth-1:0] credits_out_q;
 
   iol_sched_dut #(
       .Cfg(Cfg)
@@ -44,7 +41,9 @@ module iol_flow_formal
       .group_ready_o  (group_ready),
       .group_i        (group_i),
       .slot_o         (slot),
-      .credit_return_i(credit_return_i)
+      .credit_return_i(credit_return_i),
+      .take_credits_o (take_credits),
+      .credits_out_o  (credits_out_q)
   );
 
   // Reset once at the start
@@ -57,22 +56,10 @@ module iol_flow_formal
   // take, as the fixed pipeline and post_credits_back_in_time guarantee while
   // the output is ready
   logic take;
-  logic [1:0] take_credits;
-  logic [CreditSumWidth-1:0] credits_out_q;
   logic [ResultLatencyMax-1:0][1:0] recent_credits_q;
   logic [CreditSumWidth-1:0] recent_credits;
 
   assign take = group_valid_i && group_ready;
-
-  iol_credit_model u_credit_model (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .take_i         (take),
-      .last_i         (group_i.last),
-      .credit_return_i(credit_return_i),
-      .take_credits_o (take_credits),
-      .credits_out_o  (credits_out_q)
-  );
 
   iol_credit_window #(
       .Depth(ResultLatencyMax)

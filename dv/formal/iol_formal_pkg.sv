@@ -88,18 +88,6 @@ package iol_formal_pkg;
         flow_result_latency(cfg);
   endfunction
 
-  // Configuration of a harness build
-  function automatic iol_cfg_t harness_cfg(int unsigned lanes, int unsigned max_qam_log2,
-                                           int unsigned table_depth, int unsigned llr_width);
-    return '{
-        Lanes: lanes,
-        MaxQamLog2: max_qam_log2,
-        TableDepth: table_depth,
-        LlrWidth: llr_width,
-        Profiles: NumProfiles
-    };
-  endfunction
-
   // Mode index of a profile
   function automatic logic [4:0] mode_of(iol_profile_t profile);
     return {profile.table_mode, profile.order_log2};

@@ -36,7 +36,13 @@ module iol_ingress_formal
     input logic group_ready_i
 );
 
-  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
+  localparam iol_cfg_t Cfg = '{
+      Lanes: Lanes,
+      MaxQamLog2: MaxQamLog2,
+      TableDepth: TableDepth,
+      LlrWidth: LlrWidth,
+      Profiles: NumProfiles
+  };
 
   localparam int unsigned LaneBytes = LaneWidth / 8;
   localparam int unsigned SymbolWidth = 5;

@@ -4,10 +4,7 @@ module iol_order_formal
   import iol_pkg::*;
   import iol_formal_pkg::*;
 #(
-    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
-    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
-    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
-    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth
+    parameter iol_cfg_t Cfg = IolDefaultCfg
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,8 +16,6 @@ module iol_order_formal
     // Credits as the post unit returns them
     input logic [1:0] credit_return_i
 );
-
-  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
 
   localparam int unsigned PointsLog2 = log2_u(point_count(Cfg));
   localparam bit MultiPass = log2_u(Cfg.TableDepth) > PointsLog2;
@@ -45,7 +40,9 @@ module iol_order_formal
       .group_ready_o  (group_ready),
       .group_i        (group_i),
       .slot_o         (slot),
-      .credit_return_i(credit_return_i)
+      .credit_return_i(credit_return_i),
+      .take_credits_o (),
+      .credits_out_o  ()
   );
 
   iol_delay #(
@@ -76,17 +73,6 @@ module iol_order_formal
   iol_formal_reset u_reset (
       .clk_i (clk_i),
       .rst_ni(rst_ni)
-  );
-
-  // Return no more credits than are held downstream
-  iol_credit_model u_credit_model (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .take_i         (group_valid_i && group_ready),
-      .last_i         (group_i.last),
-      .credit_return_i(credit_return_i),
-      .take_credits_o (),
-      .credits_out_o  ()
   );
 
   // Count results at the fold output

@@ -4,10 +4,7 @@ module iol_post_formal
   import iol_pkg::*;
   import iol_formal_pkg::*;
 #(
-    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
-    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
-    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
-    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth,
+    parameter iol_cfg_t Cfg = IolDefaultCfg,
     parameter int unsigned BeatAgeMax = PostLatency
 ) (
     input logic clk_i,
@@ -26,8 +23,6 @@ module iol_post_formal
     input logic watch_i,
     input logic watch_second_i
 );
-
-  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
 
   localparam int unsigned DataWidth = SlotLlrs * Cfg.LlrWidth;
   localparam int unsigned KeepWidth = DataWidth / 8;

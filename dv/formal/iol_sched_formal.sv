@@ -4,10 +4,7 @@ module iol_sched_formal
   import iol_pkg::*;
   import iol_formal_pkg::*;
 #(
-    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
-    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
-    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
-    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth,
+    parameter iol_cfg_t Cfg = IolDefaultCfg,
     parameter int unsigned GroupWaitMax = 8
 ) (
     input logic clk_i,
@@ -21,14 +18,14 @@ module iol_sched_formal
     input logic [1:0] credit_return_i
 );
 
-  localparam iol_cfg_t Cfg = harness_cfg(Lanes, MaxQamLog2, TableDepth, LlrWidth);
-
   localparam pass_table_t PassesLog2 = pass_table(Cfg);
   localparam int unsigned CreditSumWidth = CreditWidth + 1;
   localparam int unsigned AgeWidth = 4;
 
   logic group_ready;
   iol_slot_t slot;
+  logic [1:0] issue_credits;
+  logic [CreditSumWidth-1:0] credits_out_q;
 
   iol_sched_dut #(
       .Cfg(Cfg),
@@ -40,7 +37,9 @@ module iol_sched_formal
       .group_ready_o  (group_ready),
       .group_i        (group_i),
       .slot_o         (slot),
-      .credit_return_i(credit_return_i)
+      .credit_return_i(credit_return_i),
+      .take_credits_o (issue_credits),
+      .credits_out_o  (credits_out_q)
   );
 
   // Reset once at the start
@@ -49,22 +48,9 @@ module iol_sched_formal
       .rst_ni(rst_ni)
   );
 
-  // Return no more credits than are held downstream
   logic issue;
-  logic [1:0] issue_credits;
-  logic [CreditSumWidth-1:0] credits_out_q;
 
   assign issue = group_valid_i && group_ready;
-
-  iol_credit_model u_credit_model (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .take_i         (issue),
-      .last_i         (group_i.last),
-      .credit_return_i(credit_return_i),
-      .take_credits_o (issue_credits),
-      .credits_out_o  (credits_out_q)
-  );
 
   // Follow the slots of each group
   logic issue_q;

@@ -13,7 +13,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top iol_order_formal iol_pkg.sv iol_formal_pkg.sv iol_delay.sv iol_maxstar.sv iol_sched.sv iol_fold.sv iol_group_assume.sv iol_sched_dut.sv iol_formal_reset.sv iol_credit_model.sv iol_order_formal.sv
+read_slang -D SYNTHESIS --top iol_order_formal iol_pkg.sv iol_formal_pkg.sv iol_delay.sv iol_maxstar.sv iol_sched.sv iol_fold.sv iol_group_assume.sv iol_sched_dut.sv iol_formal_reset.sv iol_order_formal.sv
 prep -top iol_order_formal
 opt -full
 select -assert-min 1 t:$check r:FLAVOR=assert %i
@@ -28,5 +28,4 @@ iol_formal_pkg.sv
 iol_group_assume.sv
 iol_sched_dut.sv
 iol_formal_reset.sv
-iol_credit_model.sv
 iol_order_formal.sv

@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top iol_sched_formal iol_pkg.sv iol_formal_pkg.sv iol_sched.sv iol_group_assume.sv iol_sched_dut.sv iol_formal_reset.sv iol_credit_model.sv iol_sched_formal.sv
+read_slang -D SYNTHESIS --top iol_sched_formal iol_pkg.sv iol_formal_pkg.sv iol_sched.sv iol_group_assume.sv iol_sched_dut.sv iol_formal_reset.sv iol_sched_formal.sv
 prep -top iol_sched_formal
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
@@ -24,5 +24,4 @@ iol_formal_pkg.sv
 iol_group_assume.sv
 iol_sched_dut.sv
 iol_formal_reset.sv
-iol_credit_model.sv
 iol_sched_formal.sv
