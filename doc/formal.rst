@@ -12,6 +12,15 @@ sees zero metrics. The metric units are replaced by the tag delay line that
 runs beside them in iol_top. The proofs therefore say nothing about
 numerics, which the simulation tests cover.
 
+The harnesses share three small modules in ``dv/formal``:
+
+- iol_formal_reset holds reset in the first cycle only.
+- iol_sched_dut wraps iol_sched with the group and credit-return
+  assumptions of the sched, order and flow jobs, and cuts the datapath in
+  the order and flow jobs.
+- iol_credit_window sums the credits of the last cycles for the credit
+  bounds of the flow and post jobs.
+
 Yosys reads only immediate assertions of one expression, so every property
 in a harness is written that way with its own auxiliary logic. Each property
 also exists as concurrent SVA in a checker that ``make test`` binds into the
@@ -64,10 +73,10 @@ depth k, and abc pdr needs none.
        smtbmc bitwuzla at k = 4 for the symbol order), ``cover_l2`` (16
        steps), listed under `Sizes`_
 
-All 30 tasks passed in one run of ``make formal``, which took 254 s with
+All 30 tasks passed in one run of ``make formal``, which took 242 s with
 every job started at once. The machine had 8 cores and was shared with
-other builds at a load average of 9 to 20, so the times below are upper
-figures, and on a quiet machine the target takes less.
+other builds at a load average of about 6 to 12, so the times below are
+upper figures, and on a quiet machine the target takes less.
 
 .. list-table::
    :header-rows: 1
@@ -78,24 +87,24 @@ figures, and on a quiet machine the target takes less.
      - Job time
    * - ``sched``
      - 2
-     - ``prove``, 95 s
-     - 96 s
+     - ``prove``, 115 s
+     - 116 s
    * - ``order``
      - 2
-     - ``cover``, 253 s
-     - 254 s
+     - ``cover``, 241 s
+     - 242 s
    * - ``post``
      - 3
-     - ``prove``, 69 s
-     - 70 s
+     - ``prove``, 82 s
+     - 83 s
    * - ``flow``
      - 2
-     - ``cover``, 78 s
-     - 79 s
+     - ``cover``, 91 s
+     - 93 s
    * - ``ingress``
      - 21
-     - ``frame_l4``, 194 s
-     - 195 s
+     - ``frame_l4``, 177 s
+     - 178 s
 
 The cover tasks show that the assumptions leave the interesting cases
 reachable: a four-pass symbol, a single-pass slot four idle cycles after a
