@@ -4,10 +4,7 @@ module iol_flow_formal
   import iol_pkg::*;
   import iol_formal_pkg::*;
 #(
-    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
-    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
-    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
-    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth
+    parameter iol_cfg_t Cfg = IolDefaultCfg
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,14 +20,6 @@ module iol_flow_formal
     input logic watch_i
 );
 
-  localparam iol_cfg_t Cfg = '{
-      Lanes: Lanes,
-      MaxQamLog2: MaxQamLog2,
-      TableDepth: TableDepth,
-      LlrWidth: LlrWidth,
-      Profiles: NumProfiles
-  };
-
   localparam int unsigned ResultLatencyMax = flow_result_latency(Cfg);
   localparam int unsigned GroupWaitMax = flow_wait_max(Cfg);
   localparam int unsigned FillGroupsMax = flow_fill_groups(Cfg);
@@ -39,85 +28,51 @@ module iol_flow_formal
   localparam int unsigned FillWidth = $clog2(FillGroupsMax + 2);
 
   logic group_ready;
-  iol_group_t group_control;
   iol_slot_t slot;
+  logic [1:0] take_credits;
+  logic [CreditSumWidth-1:0] credits_out_q;
 
-  // Cut the datapath, which no property reads
-  always_comb begin
-    group_control = group_i;
-    group_control.sym = '0;
-    group_control.prior = '0;
-  end
-
-  iol_sched #(
-      .Cfg    (Cfg),
-      .group_t(iol_group_t),
-      .slot_t (iol_slot_t)
-  ) u_sched (
+  iol_sched_dut #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .group_valid_i  (group_valid_i),
       .group_ready_o  (group_ready),
-      .group_i        (group_control),
+      .group_i        (group_i),
       .slot_o         (slot),
-      .credit_return_i(credit_return_i)
+      .credit_return_i(credit_return_i),
+      .take_credits_o (take_credits),
+      .credits_out_o  (credits_out_q)
   );
 
   // Reset once at the start
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
-
-  // Constrain groups as the ingress and the registers guarantee
-  iol_group_assume #(
-      .Cfg(Cfg)
-  ) u_group_assume (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .group_valid_i(group_valid_i),
-      .group_ready_i(group_ready),
-      .group_i      (group_control)
+  iol_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
   );
 
   // Return every credit of a group within ResultLatencyMax cycles of its
   // take, as the fixed pipeline and post_credits_back_in_time guarantee while
   // the output is ready
   logic take;
-  logic [1:0] take_credits;
-  logic [CreditSumWidth-1:0] credits_out_q;
   logic [ResultLatencyMax-1:0][1:0] recent_credits_q;
   logic [CreditSumWidth-1:0] recent_credits;
 
   assign take = group_valid_i && group_ready;
-  assign take_credits = group_i.last ? 2'd2 : 2'd1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credits_out_q <= '0;
-      recent_credits_q <= '0;
-    end else begin
-      credits_out_q <= credits_out_q + (take ? CreditSumWidth'(take_credits) : '0) -
-          CreditSumWidth'(credit_return_i);
-      recent_credits_q <= {recent_credits_q[ResultLatencyMax-2:0], take ? take_credits : 2'd0};
-    end
-  end
-
-  always_comb begin
-    recent_credits = '0;
-    for (int unsigned age = 0; age < ResultLatencyMax; age++) begin
-      recent_credits += CreditSumWidth'(recent_credits_q[age]);
-    end
-  end
+  iol_credit_window #(
+      .Depth(ResultLatencyMax)
+  ) u_credit_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .credits_i   (take ? take_credits : 2'd0),
+      .credits_o   (recent_credits_q),
+      .credit_sum_o(recent_credits)
+  );
 
   always_comb begin
     if (rst_ni) begin
-      assume (CreditSumWidth'(credit_return_i) <= credits_out_q);
       assume (credits_out_q <= recent_credits);
     end
   end
@@ -151,7 +106,8 @@ module iol_flow_formal
       flow_group_taken_in_time : assert (32'(group_wait_q) < GroupWaitMax);
       flow_wait_window_clear : assert (window_clear);
       flow_credit_balance :
-      assert (CreditSumWidth'(u_sched.credit_q) + credits_out_q == CreditSumWidth'(OutFifoDepth));
+      assert (CreditSumWidth'(u_dut.u_sched.credit_q) + credits_out_q ==
+          CreditSumWidth'(OutFifoDepth));
     end
   end
 
@@ -203,7 +159,7 @@ module iol_flow_formal
   // Reach a credit wait and the longest fill
   always_comb begin
     if (rst_ni) begin
-      cover (group_valid_i && !group_ready && u_sched.credit_q < CreditWidth'(2));
+      cover (group_valid_i && !group_ready && u_dut.u_sched.credit_q < CreditWidth'(2));
       cover (watching_q && take && take_completes && 32'(fill_takes_q) == FillGroupsMax - 1);
     end
   end

@@ -4,10 +4,7 @@ module iol_order_formal
   import iol_pkg::*;
   import iol_formal_pkg::*;
 #(
-    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
-    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
-    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
-    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth
+    parameter iol_cfg_t Cfg = IolDefaultCfg
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,49 +17,32 @@ module iol_order_formal
     input logic [1:0] credit_return_i
 );
 
-  localparam iol_cfg_t Cfg = '{
-      Lanes: Lanes,
-      MaxQamLog2: MaxQamLog2,
-      TableDepth: TableDepth,
-      LlrWidth: LlrWidth,
-      Profiles: NumProfiles
-  };
-
   localparam int unsigned PointsLog2 = log2_u(point_count(Cfg));
   localparam bit MultiPass = log2_u(Cfg.TableDepth) > PointsLog2;
   localparam int unsigned FoldLatency = fold_latency(Cfg);
   localparam int unsigned FoldTags = MultiPass ? FoldLatency + MultiPassExtra : FoldLatency;
-  localparam int unsigned CreditSumWidth = CreditWidth + 1;
   localparam pass_table_t PassesLog2 = pass_table(Cfg);
   localparam symbol_table_t SymbolsPerSlot = symbol_table(Cfg);
 
   typedef iol_tag_t tag_t;
 
   logic group_ready;
-  iol_group_t group_control;
   iol_slot_t slot;
   tag_t metric_tag;
   iol_fold_t fold;
 
-  // Cut the datapath, which no property reads
-  always_comb begin
-    group_control = group_i;
-    group_control.sym = '0;
-    group_control.prior = '0;
-  end
-
-  iol_sched #(
-      .Cfg    (Cfg),
-      .group_t(iol_group_t),
-      .slot_t (iol_slot_t)
-  ) u_sched (
+  iol_sched_dut #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .group_valid_i  (group_valid_i),
       .group_ready_o  (group_ready),
-      .group_i        (group_control),
+      .group_i        (group_i),
       .slot_o         (slot),
-      .credit_return_i(credit_return_i)
+      .credit_return_i(credit_return_i),
+      .take_credits_o (),
+      .credits_out_o  ()
   );
 
   iol_delay #(
@@ -90,46 +70,10 @@ module iol_order_formal
   );
 
   // Reset once at the start
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
-
-  // Constrain groups and credit returns as the neighbours guarantee
-  iol_group_assume #(
-      .Cfg(Cfg)
-  ) u_group_assume (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .group_valid_i(group_valid_i),
-      .group_ready_i(group_ready),
-      .group_i      (group_control)
+  iol_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
   );
-
-  logic issue;
-  logic [CreditSumWidth-1:0] credits_out_q;
-
-  assign issue = group_valid_i && group_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credits_out_q <= '0;
-    end else begin
-      credits_out_q <= credits_out_q + (issue ? (group_i.last ? 2 : 1) : '0) -
-          CreditSumWidth'(credit_return_i);
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      assume (CreditSumWidth'(credit_return_i) <= credits_out_q);
-    end
-  end
 
   // Count results at the fold output
   logic fold_result;
@@ -188,7 +132,7 @@ module iol_order_formal
   always_comb begin
     younger = SeqWidth'(slot.tag.valid && !slot.tag.pass_final);
     for (int unsigned p = 0; p < Stages; p++) begin
-      numbered[p] = !active[p] || (stage_tag[p].seq + younger + 1'b1 == u_sched.seq_q);
+      numbered[p] = !active[p] || (stage_tag[p].seq + younger + 1'b1 == u_dut.u_sched.seq_q);
       younger += SeqWidth'(active[p]);
       not_overtaken[p] = 1'b1;
       for (int unsigned q = 0; q < p; q++) begin
@@ -197,7 +141,7 @@ module iol_order_formal
         end
       end
       gap_covers[p] = !(active[p] && multi[p] && p < MultiPassExtra) ||
-          32'(u_sched.gap_q) >= MultiPassExtra - p;
+          32'(u_dut.u_sched.gap_q) >= MultiPassExtra - p;
     end
   end
 
@@ -207,7 +151,7 @@ module iol_order_formal
       fold_result_in_order : assert (!fold_result || fold.tag.seq == results_q);
       fold_paths_apart : assert (!(u_fold.single_valid && u_fold.multi_valid));
       fold_result_final : assert (!fold.tag.valid || fold.tag.pass_final);
-      fold_symbols_counted : assert (u_sched.seq_q == results_q + younger);
+      fold_symbols_counted : assert (u_dut.u_sched.seq_q == results_q + younger);
     end
   end
 

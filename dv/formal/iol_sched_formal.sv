@@ -4,10 +4,7 @@ module iol_sched_formal
   import iol_pkg::*;
   import iol_formal_pkg::*;
 #(
-    parameter int unsigned Lanes = IolDefaultCfg.Lanes,
-    parameter int unsigned MaxQamLog2 = IolDefaultCfg.MaxQamLog2,
-    parameter int unsigned TableDepth = IolDefaultCfg.TableDepth,
-    parameter int unsigned LlrWidth = IolDefaultCfg.LlrWidth,
+    parameter iol_cfg_t Cfg = IolDefaultCfg,
     parameter int unsigned GroupWaitMax = 8
 ) (
     input logic clk_i,
@@ -21,79 +18,39 @@ module iol_sched_formal
     input logic [1:0] credit_return_i
 );
 
-  localparam iol_cfg_t Cfg = '{
-      Lanes: Lanes,
-      MaxQamLog2: MaxQamLog2,
-      TableDepth: TableDepth,
-      LlrWidth: LlrWidth,
-      Profiles: NumProfiles
-  };
-
   localparam pass_table_t PassesLog2 = pass_table(Cfg);
   localparam int unsigned CreditSumWidth = CreditWidth + 1;
   localparam int unsigned AgeWidth = 4;
 
   logic group_ready;
   iol_slot_t slot;
+  logic [1:0] issue_credits;
+  logic [CreditSumWidth-1:0] credits_out_q;
 
-  iol_sched #(
-      .Cfg    (Cfg),
-      .group_t(iol_group_t),
-      .slot_t (iol_slot_t)
-  ) u_sched (
+  iol_sched_dut #(
+      .Cfg(Cfg),
+      .CutDatapath(1'b0)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .group_valid_i  (group_valid_i),
       .group_ready_o  (group_ready),
       .group_i        (group_i),
       .slot_o         (slot),
-      .credit_return_i(credit_return_i)
+      .credit_return_i(credit_return_i),
+      .take_credits_o (issue_credits),
+      .credits_out_o  (credits_out_q)
   );
 
   // Reset once at the start
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
-
-  // Constrain groups to what the ingress and the registers guarantee
-  iol_group_assume #(
-      .Cfg(Cfg)
-  ) u_group_assume (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .group_valid_i(group_valid_i),
-      .group_ready_i(group_ready),
-      .group_i      (group_i)
+  iol_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
   );
 
-  // Return no more credits than are held downstream
   logic issue;
-  logic [1:0] issue_credits;
-  logic [CreditSumWidth-1:0] credits_out_q;
 
   assign issue = group_valid_i && group_ready;
-  assign issue_credits = group_i.last ? 2'd2 : 2'd1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credits_out_q <= '0;
-    end else begin
-      credits_out_q <= credits_out_q + (issue ? CreditSumWidth'(issue_credits) : '0) -
-          CreditSumWidth'(credit_return_i);
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      assume (CreditSumWidth'(credit_return_i) <= credits_out_q);
-    end
-  end
 
   // Follow the slots of each group
   logic issue_q;
@@ -143,7 +100,7 @@ module iol_sched_formal
     if (rst_ni) begin
       sched_one_slot_per_group : assert (issue_q == (slot.tag.valid && slot.tag.pass == '0));
       sched_seq_consecutive : assert (!issue_q || slot.tag.seq == slot_count_q);
-      sched_seq_counted : assert (u_sched.seq_q == slot_count_q + SeqWidth'(issue_q));
+      sched_seq_counted : assert (u_dut.u_sched.seq_q == slot_count_q + SeqWidth'(issue_q));
       sched_slot_fields :
       assert (!issue_q || (slot.tag.first == issued_q.first &&
           slot.tag.last == issued_q.last && slot.tag.frame == issued_q.frame &&
@@ -169,9 +126,10 @@ module iol_sched_formal
   always_comb begin
     if (rst_ni) begin
       sched_credit_balance :
-      assert (CreditSumWidth'(u_sched.credit_q) + credits_out_q == CreditSumWidth'(OutFifoDepth));
+      assert (CreditSumWidth'(u_dut.u_sched.credit_q) + credits_out_q ==
+          CreditSumWidth'(OutFifoDepth));
       sched_issue_with_credits :
-      assert (!issue || CreditSumWidth'(u_sched.credit_q) >= CreditSumWidth'(issue_credits));
+      assert (!issue || CreditSumWidth'(u_dut.u_sched.credit_q) >= CreditSumWidth'(issue_credits));
     end
   end
 
@@ -185,7 +143,7 @@ module iol_sched_formal
       credit_short_q <= 1'b0;
     end else if (group_valid_i && !group_ready) begin
       group_wait_q   <= (group_wait_q != '1) ? group_wait_q + 1'b1 : group_wait_q;
-      credit_short_q <= credit_short_q || (u_sched.credit_q < CreditWidth'(2));
+      credit_short_q <= credit_short_q || (u_dut.u_sched.credit_q < CreditWidth'(2));
     end else begin
       group_wait_q   <= '0;
       credit_short_q <= 1'b0;
@@ -203,7 +161,7 @@ module iol_sched_formal
     if (rst_ni) begin
       cover (slot.tag.valid && slot.tag.pass_log2 == '0 && 32'(since_multi_q) == MultiPassExtra);
       cover (slot.tag.valid && slot.tag.pass == 2'd3);
-      cover (group_valid_i && !group_ready && u_sched.credit_q == '0);
+      cover (group_valid_i && !group_ready && u_dut.u_sched.credit_q == '0);
       cover (32'(group_wait_q) == GroupWaitMax - 1);
     end
   end
