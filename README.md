@@ -137,12 +137,19 @@ cores.
 ## Known issues
 
 - `make synth` has not yet produced a timing report for the full default
-  design. One flat run reached the end of ABC technology mapping (about
-  2.7 million generic gates, 30 minutes of Yosys front end at 10.3 GB, then
-  105 minutes of ABC) but was stopped before the netlist was written, so
-  the 533 MHz slow-corner timing of the complete block is not measured and
-  no path has been pipelined on the strength of it. A complete flat run
-  needs about 2.5 hours and 13 GB on a quiet machine.
+  design, so its cells, area, WNS and TNS at 533 MHz are not measured. The
+  flat flow does not fit this 24 GB machine with the area script: Yosys
+  holds about 9 GB through technology mapping, and ABC's area script
+  (`strash; dch; map`) grew to 13.9 GB on the flat netlist and was stopped
+  by the out-of-memory killer after 67 minutes. The speed script maps in
+  about 2.4 GB but ran for more than two hours before. A run that keeps the
+  unit hierarchy, so that ABC maps one unit at a time, has not been tried.
+  Every unit synthesized alone at the default size meets 1876 ps at the
+  slow corner before placement, with at least 381 ps of setup slack
+  (`make synth SYN_TOP=iol_fold`, `iol_regs`, `iol_sched`, `iol_maxstar`,
+  `iol_slice`, `iol_point_unit`), and `iol_axis` and `iol_point` at reduced
+  builds meet it with at least 516 ps. The fan-out of the issue slot into
+  the 128 level slices has not been timed at full size.
 - `make pnr` has laid out only iol_sched and iol_maxstar at their default
   builds, and both pass at WC and BC. The iol_ingress layout (26,059
   synthesized cells) was stopped in detailed routing with 993 violations
