@@ -147,9 +147,9 @@ cores.
   Every unit synthesized alone at the default size meets 1876 ps at the
   slow corner before placement, with at least 381 ps of setup slack
   (`make synth SYN_TOP=iol_fold`, `iol_regs`, `iol_sched`, `iol_maxstar`,
-  `iol_slice`, `iol_point_unit`), and `iol_axis` and `iol_point` at reduced
-  builds meet it with at least 516 ps. The fan-out of the issue slot into
-  the 128 level slices has not been timed at full size.
+  `iol_slice`, `iol_point_unit`). `iol_axis` and `iol_point` have not been
+  synthesized alone at the default size, so the fan-out of the issue slot
+  into the 128 level slices has not been timed at full size.
 - `make pnr` has laid out only iol_sched and iol_maxstar at their default
   builds, and both pass at WC and BC. The iol_ingress layout (26,059
   synthesized cells) was stopped in detailed routing with 993 violations
