@@ -112,27 +112,23 @@ come from `make targets` (32 codewords of 2304 bits per point).
 ### CI time
 
 The requirements aim at half an hour for `make ci`. The times below come
-from one `bash .ci/run` on a clean clone on an 8-core, 23 GB machine, while
-other builds held its load average between about 20 and 45. In that run
-the proofs ran beside the tests and two of their tasks reached their
-300-second limit, so `make ci` now runs them alone, and their time is that
-of `make formal` run alone afterwards.
+from one `bash .ci/run` on a clean clone on an 8-core, 23 GB machine, run
+with `TEST_JOBS=4 MUTANT_JOBS=3 BUILD_JOBS=2` (below the defaults that
+`make ci` derives from the core count and memory) while a full-design
+synthesis held about 9 GB and most of one core beside it.
 
 | Stage | Time | Command |
 | --- | --- | --- |
-| lint, six builds side by side | 68 s | `bash .ci/run` |
-| elab | 59 s | `bash .ci/run` |
-| test and coverage, 151 tests on 8 workers | 981 s | `bash .ci/run` |
-| mutants, 30 rows (all killed) 5 at a time | 942 s | `bash .ci/run` |
-| formal, alone, every task proved | 402 s | `make formal` |
-| whole run, proofs beside the tests | 34.2 minutes | `bash .ci/run` |
+| lint, six builds side by side | 19 s | `bash .ci/run` |
+| elab | 29 s | `bash .ci/run` |
+| formal, 30 tasks, every one proved | 181 s | `bash .ci/run` |
+| test and coverage, 181 tests on 4 workers | 815 s | `bash .ci/run` |
+| mutants, 30 rows (all killed), 3 at a time | 657 s | `bash .ci/run` |
+| whole run | 28.4 minutes | `bash .ci/run` |
 
-With the proofs alone the stages add up to about 41 minutes on that
-machine, which is over the half hour. A run on an idle machine has not
-been measured. The run and the proofs used 104 minutes of CPU time, so a
-2-core machine needs about 55 minutes, well inside the 120-minute limit of
-CI. That figure is an estimate from the CPU time and was not measured on 2
-cores.
+A 2-core machine has not been measured. An earlier run of the same stages
+used about 104 minutes of CPU time, which puts a 2-core run near 55
+minutes, inside the 120-minute limit of CI.
 
 ## Known issues
 
