@@ -69,6 +69,11 @@ SYN_LOGS := $(SYN_WORK)/logs/asap7/$(SYN_TOP)/base
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_WORK) \
   DESIGN_NAME=$(SYN_TOP) DESIGN_NICKNAME=$(SYN_TOP)
 
+# Keep every module above about 10,000 gate equivalents (the units) as a
+# module of its own, so that ABC maps one unit at a time. Flat area mapping
+# of the default build grew ABC to 13.9 GB beside the 9 GB that Yosys holds.
+SYN_HIERARCHY := SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=10000
+
 # Mutants of the given units, or of every unit in the table
 UNITS ?=
 
@@ -209,7 +214,7 @@ synth:
 	@mkdir -p $(SYN_WORK)
 	@rm -f $(SYN_WORK)/report.txt
 	@echo "synth: OpenROAD flow synthesis of $(SYN_TOP) for asap7"
-	TMPDIR=/tmp $(ORFS) synth
+	TMPDIR=/tmp $(ORFS) $(SYN_HIERARCHY) synth
 	@echo "synth: OpenSTA at the slow corner"
 	TMPDIR=/tmp IOL_LIBS="$$($(ORFS) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  IOL_TOP=$(SYN_TOP) IOL_NETLIST=$(SYN_RESULTS)/1_2_yosys.v IOL_SDC=syn/constraint.sdc \
