@@ -133,19 +133,24 @@ minutes, inside the 120-minute limit of CI.
 ## Known issues
 
 - `make synth` has not yet produced a timing report for the full default
-  design, so its cells, area, WNS and TNS at 533 MHz are not measured. The
-  flat flow does not fit this 24 GB machine with the area script: Yosys
+  design, so its cells, area, WNS and TNS at 533 MHz are not measured. A
+  flat run does not fit this 24 GB machine with the area script: Yosys
   holds about 9 GB through technology mapping, and ABC's area script
   (`strash; dch; map`) grew to 13.9 GB on the flat netlist and was stopped
   by the out-of-memory killer after 67 minutes. The speed script maps in
-  about 2.4 GB but ran for more than two hours before. A run that keeps the
-  unit hierarchy, so that ABC maps one unit at a time, has not been tried.
-  Every unit synthesized alone at the default size meets 1876 ps at the
-  slow corner before placement, with at least 381 ps of setup slack
-  (`make synth SYN_TOP=iol_fold`, `iol_regs`, `iol_sched`, `iol_maxstar`,
-  `iol_slice`, `iol_point_unit`). `iol_axis` and `iol_point` have not been
-  synthesized alone at the default size, so the fan-out of the issue slot
-  into the 128 level slices has not been timed at full size.
+  about 2.4 GB but ran for more than two hours before. `make synth` now
+  keeps every module above 10,000 gate equivalents as its own module, so
+  that ABC maps one at a time. One such run passed the Yosys front end in
+  about 35 minutes at 9 GB, mapped `iol_axis` and `iol_fold` (the largest,
+  6.7 GB in ABC), and then mapped the kept multipliers and slices at about
+  nine modules a minute, so a whole run needs about two hours. It had not
+  finished when these figures were written. Every unit synthesized alone
+  at the default size meets 1876 ps at the slow corner before placement,
+  with at least 381 ps of setup slack (`make synth SYN_TOP=iol_fold`,
+  `iol_regs`, `iol_sched`, `iol_maxstar`, `iol_slice`, `iol_point_unit`).
+  `iol_axis` and `iol_point` have not been synthesized alone at the default
+  size, so the fan-out of the issue slot into the 128 level slices has not
+  been timed at full size.
 - `make pnr` has laid out only iol_sched and iol_maxstar at their default
   builds, and both pass at WC and BC. The iol_ingress layout (26,059
   synthesized cells) was stopped in detailed routing with 993 violations
