@@ -113,18 +113,18 @@ come from `make targets` (32 codewords of 2304 bits per point).
 
 The requirements aim at half an hour for `make ci`. The times below come
 from one `bash .ci/run` on a clean clone on an 8-core, 23 GB machine, run
-with `TEST_JOBS=4 MUTANT_JOBS=3 BUILD_JOBS=2` (below the defaults that
+with `TEST_JOBS=6 MUTANT_JOBS=4 BUILD_JOBS=3` (below the defaults that
 `make ci` derives from the core count and memory) while a full-design
-synthesis held about 9 GB and most of one core beside it.
+synthesis held about 9 GB and one core beside it.
 
 | Stage | Time | Command |
 | --- | --- | --- |
-| lint, six builds side by side | 19 s | `bash .ci/run` |
-| elab | 29 s | `bash .ci/run` |
-| formal, 30 tasks, every one proved | 181 s | `bash .ci/run` |
-| test and coverage, 181 tests on 4 workers | 815 s | `bash .ci/run` |
-| mutants, 30 rows (all killed), 3 at a time | 657 s | `bash .ci/run` |
-| whole run | 28.4 minutes | `bash .ci/run` |
+| lint, six builds side by side | 17 s | `bash .ci/run` |
+| elab | 32 s | `bash .ci/run` |
+| formal, 30 tasks, every one proved | 176 s | `bash .ci/run` |
+| test and coverage, 181 tests on 6 workers | 557 s | `bash .ci/run` |
+| mutants, 30 rows (all killed), 4 at a time | 546 s | `bash .ci/run` |
+| whole run | 22.2 minutes | `bash .ci/run` |
 
 A 2-core machine has not been measured. An earlier run of the same stages
 used about 104 minutes of CPU time, which puts a 2-core run near 55
